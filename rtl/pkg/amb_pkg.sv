@@ -1,0 +1,604 @@
+// Configuration, link, port and register definitions shared by every unit.
+package amb_pkg;
+
+  // LIMITS
+  localparam int unsigned MAX_COLLARS = 64;
+  localparam int unsigned MAX_SLOTS = 8;
+  localparam int unsigned MAX_GROUPS = 8;
+  localparam int unsigned MAX_WORD_ADDR_W = 16;  // functional word address
+  localparam int unsigned MAX_RAW_ADDR_W = 17;  // main rows plus spare rows
+  localparam int unsigned MAX_DATA_W = 144;
+  localparam int unsigned MAX_SPARE_ROWS = 4;
+  localparam int unsigned MAX_SPARE_COLS = 4;
+  localparam int unsigned MAX_SPARE_WORDS = 8;
+  localparam int unsigned MAX_IO_W = MAX_DATA_W + MAX_SPARE_COLS;
+  localparam int unsigned MAX_BE_W = (MAX_DATA_W + 7) / 8;
+  localparam int unsigned MAX_MUX = 8;
+  localparam int unsigned MAX_ROW_W = 16;
+  localparam int unsigned SPARE_ADDR_W = 5;  // spare-row macro word address, R x mux <= 32
+  localparam int unsigned COLLAR_ID_W = 6;
+  localparam int unsigned GROUP_ID_W = 3;
+  localparam int unsigned SLOT_ID_W = 3;
+
+  // PROGRAMS
+  localparam int unsigned PROG_ELEMS = 32;
+  localparam int unsigned ELEM_OPS = 8;
+  localparam int unsigned ELEM_IDX_W = 5;
+  localparam int unsigned OP_IDX_W = 3;
+  localparam int unsigned STORE_ELEMS = 64;  // loadable store entries
+  localparam int unsigned STORE_IDX_W = 6;
+  localparam int unsigned USER_PROGS = 4;
+  localparam int unsigned PROG_ID_W = 4;
+  localparam int unsigned HAMMER_W = 16;
+  localparam int unsigned PAUSE_W = 24;
+  localparam int unsigned TIMEOUT_W = 32;
+  localparam int unsigned BUDGET_W = 16;
+
+  // Program identifiers
+  localparam logic [PROG_ID_W-1:0] PROG_MARCH_CM = 4'd0;
+  localparam logic [PROG_ID_W-1:0] PROG_MARCH_CP = 4'd1;
+  localparam logic [PROG_ID_W-1:0] PROG_CHECKER = 4'd2;
+  localparam logic [PROG_ID_W-1:0] PROG_USER0 = 4'd8;  // user programs 8 to 11
+
+  // SHAPES AND CONFIGURATION
+  typedef enum logic {
+    PORT_SP   = 1'b0,
+    PORT_1R1W = 1'b1
+  } amb_port_e;
+
+  typedef enum logic [1:0] {
+    BIRA_NONE = 2'd0,
+    BIRA_ESP  = 2'd1,
+    BIRA_RM   = 2'd2,
+    BIRA_WORD = 2'd3
+  } amb_bira_e;
+
+  // Physical row bit i is logical row bit row_perm[i], inverted where row_invert[i] is set.
+  // Only the low scramble_bits bits take part, and 2**scramble_bits must divide the row count.
+  typedef struct packed {
+    logic [16:0] words;                  // 64 to 65536
+    logic [7:0] data_bits;               // 8 to 144
+    amb_port_e port;
+    logic [3:0] mux;                     // 1, 2, 4 or 8
+    logic [1:0] read_lat;                // 1 or 2
+    logic [2:0] spare_rows;              // 0 to 4
+    logic [2:0] spare_cols;              // 0 to 4
+    logic [3:0] spare_words;             // 0 or 8
+    amb_bira_e bira;
+    logic [4:0] scramble_bits;
+    logic [MAX_ROW_W-1:0][3:0] row_perm;
+    logic [MAX_ROW_W-1:0] row_invert;
+    logic [GROUP_ID_W-1:0] group;        // default group
+  } amb_shape_t;
+
+  typedef struct packed {
+    logic [6:0] num_collars;             // 1 to 64
+    logic [3:0] num_slots;               // 1 to 8
+    logic [3:0] num_groups;              // 1 to 8
+    logic [2:0] link_stages;             // 1 to 4
+    logic [7:0] fifo_depth;              // power of two, 4 to 128
+    logic [BUDGET_W-1:0] toggle_budget;  // reset value of TOGGLE_BUDGET
+    logic [31:0] idcode;
+    amb_shape_t [MAX_COLLARS-1:0] shape;
+  } amb_cfg_t;
+
+  // SHAPE HELPERS
+  // Elaboration-time helpers read only the fields they need.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned clog2u(input int unsigned value);
+    int unsigned width = 0;
+    while ((64'd1 << width) < 64'(value)) width++;
+    return width;
+  endfunction
+
+  function automatic int unsigned shape_rows(input amb_shape_t s);
+    return int'(s.words) / int'(s.mux);
+  endfunction
+
+  function automatic int unsigned shape_io_w(input amb_shape_t s);
+    return int'(s.data_bits) + int'(s.spare_cols);
+  endfunction
+
+  function automatic int unsigned shape_raw_words(input amb_shape_t s);
+    return int'(s.words) + int'(s.spare_rows) * int'(s.mux);
+  endfunction
+
+  function automatic int unsigned shape_addr_w(input amb_shape_t s);
+    return clog2u(int'(s.words));
+  endfunction
+
+  function automatic int unsigned shape_raw_addr_w(input amb_shape_t s);
+    return clog2u(shape_raw_words(s));
+  endfunction
+
+  function automatic int unsigned shape_be_w(input amb_shape_t s);
+    return (int'(s.data_bits) + 7) / 8;
+  endfunction
+
+  function automatic amb_shape_t make_shape(
+      input int unsigned words, input int unsigned data_bits, input amb_port_e port,
+      input int unsigned mux, input int unsigned read_lat, input int unsigned spare_rows,
+      input int unsigned spare_cols, input int unsigned spare_words, input amb_bira_e bira,
+      input int unsigned group);
+    amb_shape_t s;
+    s = '0;
+    s.words = 17'(words);
+    s.data_bits = 8'(data_bits);
+    s.port = port;
+    s.mux = 4'(mux);
+    s.read_lat = 2'(read_lat);
+    s.spare_rows = 3'(spare_rows);
+    s.spare_cols = 3'(spare_cols);
+    s.spare_words = 4'(spare_words);
+    s.bira = bira;
+    s.scramble_bits = '0;
+    for (int i = 0; i < MAX_ROW_W; i++) s.row_perm[i] = 4'(i);
+    s.row_invert = '0;
+    s.group = GROUP_ID_W'(group);
+    return s;
+  endfunction
+
+  function automatic amb_shape_t with_scramble(input amb_shape_t s, input int unsigned bits,
+                                               input logic [63:0] perm,
+                                               input logic [15:0] invert);
+    amb_shape_t r;
+    r = s;
+    r.scramble_bits = 5'(bits);
+    for (int i = 0; i < MAX_ROW_W; i++) r.row_perm[i] = perm[4*i+:4];
+    r.row_invert = invert;
+    return r;
+  endfunction
+
+  function automatic logic shape_ok(input amb_shape_t s);
+    int unsigned rows;
+    logic ok;
+    rows = shape_rows(s);
+    ok = (s.words >= 64) && (s.words <= 65536) && (s.data_bits >= 8) && (s.data_bits <= 144);
+    ok &= (s.mux == 1) || (s.mux == 2) || (s.mux == 4) || (s.mux == 8);
+    ok &= (int'(s.words) % int'(s.mux)) == 0;
+    ok &= (s.read_lat == 1) || (s.read_lat == 2);
+    ok &= (s.spare_rows <= 4) && (s.spare_cols <= 4);
+    ok &= (s.spare_words == 0) || (s.spare_words == 8);
+    ok &= (int'(s.spare_rows) * int'(s.mux)) <= 32;
+    ok &= (rows % (1 << s.scramble_bits)) == 0;
+    for (int i = 0; i < int'(s.scramble_bits); i++) ok &= int'(s.row_perm[i]) < int'(s.scramble_bits);
+    return ok;
+  endfunction
+
+  // BUILDS
+  localparam int unsigned BUILD_DEFAULT = 0;
+  localparam int unsigned BUILD_MIN = 1;
+  localparam int unsigned BUILD_MAX = 2;
+  localparam int unsigned BUILD_SPARE = 3;
+  localparam int unsigned BUILD_WIDE = 4;  // 64 collars
+
+  // A whole configuration is over 8,192 bits, so its clear trips the replication check.
+  /* verilator lint_off WIDTHCONCAT */
+  function automatic amb_cfg_t cfg_base(input int unsigned collars);
+    amb_cfg_t c;
+    c = '0;
+    c.num_collars = 7'(collars);
+    c.num_slots = 4'd4;
+    c.num_groups = 4'd8;
+    c.link_stages = 3'd1;
+    c.fifo_depth = 8'd64;
+    c.idcode = 32'h1A3B_1001;
+    return c;
+  endfunction
+  /* verilator lint_on WIDTHCONCAT */
+
+  function automatic amb_cfg_t cfg_default();
+    amb_cfg_t c;
+    c = cfg_base(16);
+    c.shape[0] = make_shape(4096, 72, PORT_SP, 8, 2, 4, 4, 0, BIRA_RM, 0);
+    c.shape[1] = make_shape(4096, 72, PORT_SP, 8, 2, 4, 4, 0, BIRA_ESP, 0);
+    c.shape[2] = make_shape(3072, 64, PORT_SP, 8, 2, 2, 2, 0, BIRA_ESP, 1);
+    c.shape[3] = make_shape(2048, 64, PORT_1R1W, 4, 1, 2, 2, 0, BIRA_ESP, 1);
+    c.shape[4] = make_shape(2048, 39, PORT_SP, 4, 1, 2, 1, 0, BIRA_RM, 2);
+    c.shape[5] = make_shape(1536, 32, PORT_SP, 4, 1, 2, 2, 0, BIRA_ESP, 2);
+    c.shape[6] = make_shape(1024, 72, PORT_SP, 4, 2, 2, 2, 0, BIRA_RM, 3);
+    c.shape[7] = make_shape(1024, 32, PORT_1R1W, 4, 1, 1, 1, 0, BIRA_ESP, 3);
+    c.shape[8] = make_shape(512, 64, PORT_SP, 4, 1, 1, 1, 0, BIRA_ESP, 4);
+    c.shape[9] = make_shape(640, 32, PORT_SP, 2, 1, 0, 0, 8, BIRA_WORD, 4);
+    c.shape[10] = make_shape(256, 32, PORT_SP, 2, 1, 0, 2, 0, BIRA_ESP, 5);
+    c.shape[11] = make_shape(256, 64, PORT_1R1W, 2, 1, 0, 0, 8, BIRA_WORD, 5);
+    c.shape[12] = make_shape(128, 64, PORT_1R1W, 1, 1, 0, 0, 8, BIRA_WORD, 6);
+    c.shape[13] = make_shape(128, 32, PORT_SP, 1, 1, 0, 0, 8, BIRA_WORD, 6);
+    c.shape[14] = make_shape(64, 32, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 7);
+    c.shape[15] = make_shape(64, 32, PORT_1R1W, 1, 2, 0, 0, 8, BIRA_WORD, 7);
+    // Row scramble on two collars: swap row bits 0 and 1, invert row bit 2
+    c.shape[6] = with_scramble(c.shape[6], 4, 64'h3201, 16'h0004);
+    c.shape[10] = with_scramble(c.shape[10], 3, 64'h201, 16'h0001);
+    c.toggle_budget = 16'd512;
+    return c;
+  endfunction
+
+  function automatic amb_cfg_t cfg_min();
+    amb_cfg_t c;
+    c = cfg_base(1);
+    c.num_slots = 4'd1;
+    c.num_groups = 4'd1;
+    c.shape[0] = make_shape(64, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0);
+    c.toggle_budget = 16'd8;
+    return c;
+  endfunction
+
+  function automatic amb_cfg_t cfg_max();
+    amb_cfg_t c;
+    c = cfg_base(1);
+    c.num_slots = 4'd1;
+    c.num_groups = 4'd1;
+    c.link_stages = 3'd2;
+    c.shape[0] = make_shape(65536, 144, PORT_SP, 8, 2, 4, 4, 0, BIRA_ESP, 0);
+    c.toggle_budget = 16'd148;
+    return c;
+  endfunction
+
+  // Spare sweep: every spare row and column count from 0 to 4, both BIRA schemes
+  function automatic amb_cfg_t cfg_spare();
+    amb_cfg_t c;
+    c = cfg_base(8);
+    c.num_groups = 4'd4;
+    c.shape[0] = make_shape(256, 16, PORT_SP, 4, 1, 0, 1, 0, BIRA_ESP, 0);
+    c.shape[1] = make_shape(256, 16, PORT_SP, 4, 1, 1, 0, 0, BIRA_RM, 0);
+    c.shape[2] = make_shape(512, 24, PORT_1R1W, 2, 2, 2, 2, 0, BIRA_ESP, 1);
+    c.shape[3] = make_shape(512, 24, PORT_SP, 2, 1, 3, 3, 0, BIRA_RM, 1);
+    c.shape[4] = make_shape(1024, 8, PORT_SP, 8, 2, 4, 4, 0, BIRA_ESP, 2);
+    c.shape[5] = make_shape(1024, 40, PORT_SP, 4, 1, 4, 0, 0, BIRA_RM, 2);
+    c.shape[6] = make_shape(320, 20, PORT_SP, 2, 1, 0, 4, 0, BIRA_ESP, 3);
+    c.shape[7] = make_shape(192, 16, PORT_1R1W, 1, 1, 0, 0, 8, BIRA_WORD, 3);
+    c.toggle_budget = 16'd96;
+    return c;
+  endfunction
+
+  // 64 collars of small shapes cycling through port kinds, latencies and mux factors
+  function automatic amb_cfg_t cfg_wide();
+    amb_cfg_t c;
+    int unsigned words;
+    int unsigned bits;
+    int unsigned mux;
+    c = cfg_base(64);
+    for (int i = 0; i < 64; i++) begin
+      words = 64 << (i % 3);
+      bits = 8 + 8 * (i % 4);
+      mux = 1 << (i % 3);
+      c.shape[i] = make_shape(words, bits, (i % 5 == 4) ? PORT_1R1W : PORT_SP, mux, 1 + (i % 2),
+                              (i % 3 == 2) ? 1 : 0, (i % 4 == 1) ? 1 : 0, 0,
+                              ((i % 3 == 2) || (i % 4 == 1)) ? BIRA_ESP : BIRA_NONE, i % 8);
+    end
+    c.toggle_budget = 16'd256;
+    return c;
+  endfunction
+
+  function automatic amb_cfg_t amb_build(input int unsigned build);
+    case (build)
+      BUILD_MIN: return cfg_min();
+      BUILD_MAX: return cfg_max();
+      BUILD_SPARE: return cfg_spare();
+      BUILD_WIDE: return cfg_wide();
+      default: return cfg_default();
+    endcase
+  endfunction
+
+  function automatic logic cfg_ok(input amb_cfg_t c);
+    logic ok;
+    ok = (c.num_collars >= 1) && (c.num_collars <= 64);
+    ok &= (c.num_slots >= 1) && (c.num_slots <= 8);
+    ok &= (c.num_groups >= 1) && (c.num_groups <= 8);
+    ok &= (c.link_stages >= 1) && (c.link_stages <= 4);
+    for (int i = 0; i < int'(c.num_collars); i++) begin
+      ok &= shape_ok(c.shape[i]);
+      ok &= int'(c.shape[i].group) < int'(c.num_groups);
+    end
+    return ok;
+  endfunction
+
+  // Widest macro of a build, for port sizing
+  function automatic int unsigned cfg_max_io_w(input amb_cfg_t c);
+    int unsigned w = 0;
+    for (int i = 0; i < int'(c.num_collars); i++)
+      if (shape_io_w(c.shape[i]) > w) w = shape_io_w(c.shape[i]);
+    return w;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // FUNCTIONAL AND MACRO PORTS
+  // An SP port never raises rd_valid and wr_valid together.
+  typedef struct packed {
+    logic rd_valid;
+    logic [MAX_WORD_ADDR_W-1:0] rd_addr;
+    logic wr_valid;
+    logic [MAX_WORD_ADDR_W-1:0] wr_addr;
+    logic [MAX_DATA_W-1:0] wr_data;
+    logic [MAX_BE_W-1:0] wr_be;
+  } amb_func_req_t;
+
+  // rd_valid marks rd_data, read_lat cycles after the read was accepted.
+  typedef struct packed {
+    logic rd_ready;
+    logic wr_ready;
+    logic rd_valid;
+    logic [MAX_DATA_W-1:0] rd_data;
+  } amb_func_rsp_t;
+
+  // Physical word address {row, mux select}. An SP macro takes rd_addr when rd_en, wr_addr when wr_en.
+  typedef struct packed {
+    logic rd_en;
+    logic [MAX_WORD_ADDR_W-1:0] rd_addr;
+    logic wr_en;
+    logic [MAX_WORD_ADDR_W-1:0] wr_addr;
+    logic [MAX_IO_W-1:0] wr_data;
+    logic [MAX_IO_W-1:0] wr_mask;
+  } amb_mem_req_t;
+
+  typedef struct packed {logic [MAX_IO_W-1:0] rd_data;} amb_mem_rsp_t;
+
+  // ELEMENT DESCRIPTOR
+  typedef enum logic [1:0] {
+    ORDER_UP     = 2'd0,
+    ORDER_DOWN   = 2'd1,
+    ORDER_EITHER = 2'd2   // runs up
+  } amb_order_e;
+
+  typedef enum logic [2:0] {
+    AMODE_BINARY     = 3'd0,
+    AMODE_GRAY       = 3'd1,
+    AMODE_COMPLEMENT = 3'd2,
+    AMODE_LFSR       = 3'd3,
+    AMODE_WALKING    = 3'd4
+  } amb_amode_e;
+
+  typedef enum logic [2:0] {
+    BG_SOLID      = 3'd0,
+    BG_CHECKER    = 3'd1,
+    BG_ROW_STRIPE = 3'd2,
+    BG_COL_STRIPE = 3'd3,
+    BG_PAIR_55AA  = 3'd4
+  } amb_bg_e;
+
+  typedef enum logic [2:0] {
+    OP_READ         = 3'd0,
+    OP_WRITE        = 3'd1,
+    OP_INV_WRITE    = 3'd2,  // complement of what the element's previous read expected
+    OP_HAMMER_READ  = 3'd3,
+    OP_HAMMER_WRITE = 3'd4,
+    OP_PAUSE        = 3'd5
+  } amb_opkind_e;
+
+  typedef struct packed {
+    amb_opkind_e kind;
+    logic pol;  // 1 inverts the background
+  } amb_op_t;
+
+  typedef struct packed {
+    amb_order_e order;
+    amb_amode_e amode;
+    logic col_fast;
+    amb_bg_e bg;
+    logic [OP_IDX_W-1:0] last_op;  // operation count minus one
+    amb_op_t [ELEM_OPS-1:0] ops;
+  } amb_elem_t;
+
+  // Register image: DESC_LO holds ops[7:0] (op k in bits 4k+3:4k), DESC_HI the rest
+  localparam int unsigned DESC_HI_LAST_OP = 0;  // [2:0]
+  localparam int unsigned DESC_HI_AMODE = 4;  // [6:4]
+  localparam int unsigned DESC_HI_COL_FAST = 7;
+  localparam int unsigned DESC_HI_BG = 8;  // [10:8]
+  localparam int unsigned DESC_HI_ORDER = 12;  // [13:12]
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic amb_elem_t elem_from_regs(input logic [31:0] lo, input logic [31:0] hi);
+    amb_elem_t e;
+    e.ops = lo;
+    e.last_op = hi[DESC_HI_LAST_OP+:3];
+    e.amode = amb_amode_e'(hi[DESC_HI_AMODE+:3]);
+    e.col_fast = hi[DESC_HI_COL_FAST];
+    e.bg = amb_bg_e'(hi[DESC_HI_BG+:3]);
+    e.order = amb_order_e'(hi[DESC_HI_ORDER+:2]);
+    return e;
+  endfunction
+
+  function automatic logic [31:0] elem_hi_word(input amb_elem_t e);
+    logic [31:0] hi;
+    hi = '0;
+    hi[DESC_HI_LAST_OP+:3] = e.last_op;
+    hi[DESC_HI_AMODE+:3] = e.amode;
+    hi[DESC_HI_COL_FAST] = e.col_fast;
+    hi[DESC_HI_BG+:3] = e.bg;
+    hi[DESC_HI_ORDER+:2] = e.order;
+    return hi;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // HUB TO COLLAR LINKS
+  typedef enum logic [1:0] {
+    MODE_FUNC     = 2'd0,
+    MODE_RAW      = 2'd1,
+    MODE_REPAIRED = 2'd2,
+    MODE_ONLINE   = 2'd3
+  } amb_mode_e;
+
+  // Run parameters stay stable from start to program done.
+  typedef struct packed {
+    logic [HAMMER_W-1:0] hammer_count;  // repeats of a hammer operation, 0 counts as 1
+    logic [PAUSE_W-1:0] pause_cycles;
+    logic [MAX_RAW_ADDR_W-1:0] walk_base;
+  } amb_run_param_t;
+
+  // Online controls, stable while online_en is set
+  typedef struct packed {
+    logic enable;
+    logic [15:0] rate;  // idle cycles between word tests
+    logic [7:0] steal_threshold;  // cycles waited for an idle slot before stealing
+  } amb_online_ctl_t;
+
+  // Hub to collar. start, abort and the chain strobes are one-cycle pulses.
+  // The hub sends an element only with a credit; it holds one credit after start,
+  // and every elem_taken returns one.
+  typedef struct packed {
+    amb_mode_e mode;
+    logic diag;
+    logic start;
+    logic abort_run;
+    logic elem_valid;
+    logic elem_last;  // this element ends the program
+    amb_elem_t elem;
+    amb_run_param_t param;
+    amb_online_ctl_t online;
+    logic chain_shift;
+    logic chain_in;
+    logic chain_capture;
+    logic chain_apply;
+    logic reg_rd_valid;
+    logic [5:0] reg_rd_addr;
+  } amb_cmd_t;
+
+  // One fail record per failing read operation
+  typedef struct packed {
+    logic [COLLAR_ID_W-1:0] collar;
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [OP_IDX_W-1:0] op;
+    logic [MAX_RAW_ADDR_W-1:0] addr;  // logical address, raw space in raw mode
+    logic [HAMMER_W-1:0] first_repeat;  // hammer reads only, else 0
+    logic [MAX_IO_W-1:0] fail_bits;
+  } amb_fail_t;
+
+  // Collar to hub, without the fail stream, which has its own valid and ready through skid stages.
+  typedef struct packed {
+    logic elem_taken;  // pulse: the next-descriptor register freed
+    logic done;  // level: program finished, until the next start
+    logic fail;  // level: a read failed since start
+    logic busy;
+    logic stalled;  // diagnostic stall on a full queue, excluded from the timeout
+    logic ready_for_start;  // idle, online hold released
+    logic reg_rd_valid;
+    logic [31:0] reg_rd_data;
+    logic online_busy;
+    logic online_err;  // sticky until the online enable falls
+    logic online_pass;  // pulse: one full online pass ended with a matching signature
+    logic chain_out;
+  } amb_rsp_t;
+
+  // HUB-INTERNAL INTERFACES
+  typedef struct packed {
+    logic enable;
+    logic [PROG_ID_W-1:0] prog;
+    amb_mode_e mode;  // MODE_RAW or MODE_REPAIRED
+    logic diag;
+    logic [TIMEOUT_W-1:0] timeout;  // cycles, 0 disables
+  } amb_group_cfg_t;
+
+  // Active copy of the shadowed run configuration, latched by RUN
+  typedef struct packed {
+    amb_group_cfg_t [MAX_GROUPS-1:0] group;
+    logic [MAX_COLLARS-1:0][GROUP_ID_W-1:0] collar_group;
+    logic [BUDGET_W-1:0] toggle_budget;
+    amb_run_param_t param;
+  } amb_run_cfg_t;
+
+  typedef enum logic [2:0] {
+    GSTATE_IDLE    = 3'd0,
+    GSTATE_PENDING = 3'd1,
+    GSTATE_RUNNING = 3'd2,
+    GSTATE_PASS    = 3'd3,
+    GSTATE_FAIL    = 3'd4,
+    GSTATE_TIMEOUT = 3'd5,
+    GSTATE_SKIPPED = 3'd6,  // wider than the whole budget
+    GSTATE_ABORTED = 3'd7
+  } amb_gstate_e;
+
+  typedef enum logic [3:0] {
+    CMD_NONE         = 4'd0,
+    CMD_RUN          = 4'd1,
+    CMD_ABORT        = 4'd2,
+    CMD_KEYON        = 4'd3,
+    CMD_FIFO_CLEAR   = 4'd4,
+    CMD_REPAIR_APPLY = 4'd5,
+    CMD_FUSE_PROGRAM = 4'd6,
+    CMD_FUSE_LOAD    = 4'd7,
+    CMD_ONLINE_START = 4'd8,
+    CMD_ONLINE_STOP  = 4'd9
+  } amb_cmd_e;
+
+  typedef enum logic [1:0] {
+    FUSE_LOADING = 2'd0,
+    FUSE_APPLIED = 2'd1,
+    FUSE_BLANK   = 2'd2,
+    FUSE_CORRUPT = 2'd3
+  } amb_fuse_state_e;
+
+  // TAP
+  localparam int unsigned IR_W = 4;
+  localparam logic [IR_W-1:0] IR_IDCODE = 4'b0010;
+  localparam logic [IR_W-1:0] IR_REG_ACCESS = 4'b1000;
+  localparam logic [IR_W-1:0] IR_STATUS = 4'b1001;
+  localparam logic [IR_W-1:0] IR_BYPASS = 4'b1111;
+  localparam int unsigned TAP_ACCESS_W = 50;  // {wdata[31:0], addr[15:0], write, start}
+  localparam int unsigned TAP_STATUS_W = 32;
+
+  // REGISTER MAP (byte offsets, 32-bit registers)
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_BUILD_INFO = 16'h0004;
+  localparam logic [15:0] REG_CMD = 16'h0008;
+  localparam logic [15:0] REG_STATUS = 16'h000C;
+  localparam logic [15:0] REG_INT_STATUS = 16'h0010;
+  localparam logic [15:0] REG_INT_ENABLE = 16'h0014;
+  localparam logic [15:0] REG_ERR_STATUS = 16'h0018;
+  localparam logic [15:0] REG_TOGGLE_BUDGET = 16'h0020;
+  localparam logic [15:0] REG_HAMMER_COUNT = 16'h0024;
+  localparam logic [15:0] REG_PAUSE_CYCLES = 16'h0028;
+  localparam logic [15:0] REG_WALK_BASE = 16'h002C;
+  localparam logic [15:0] REG_KEYON_CYCLES = 16'h0030;
+  localparam logic [15:0] REG_RUN_CYCLES = 16'h0034;
+  localparam logic [15:0] REG_GROUP_CFG = 16'h0100;  // + 8 g
+  localparam logic [15:0] REG_GROUP_TIMEOUT = 16'h0104;  // + 8 g
+  localparam logic [15:0] REG_GROUP_STATUS = 16'h0140;  // + 4 g
+  localparam logic [15:0] REG_GROUP_CYCLES = 16'h0160;  // + 4 g
+  localparam logic [15:0] REG_COLLAR_GROUP = 16'h0200;  // + 4 c
+  localparam logic [15:0] REG_COLLAR_STATUS = 16'h0300;  // + 4 c
+  localparam logic [15:0] REG_SHAPE0 = 16'h0400;  // + 8 c
+  localparam logic [15:0] REG_SHAPE1 = 16'h0404;  // + 8 c
+  localparam logic [15:0] REG_FIFO_STATUS = 16'h0800;
+  localparam logic [15:0] REG_FIFO_OVERFLOW = 16'h0804;
+  localparam logic [15:0] REG_FIFO_HEAD_INFO = 16'h0808;
+  localparam logic [15:0] REG_FIFO_HEAD_ADDR = 16'h080C;
+  localparam logic [15:0] REG_FIFO_HEAD_BITS = 16'h0810;  // + 4 k, k = 0 to 4
+  localparam logic [15:0] REG_FIFO_POP = 16'h0830;
+  localparam logic [15:0] REG_PROG_DESC_LO = 16'h0A00;  // + 8 e, e = 0 to 63
+  localparam logic [15:0] REG_PROG_DESC_HI = 16'h0A04;  // + 8 e
+  localparam logic [15:0] REG_PROG_TABLE = 16'h0C00;  // + 4 k, k = 0 to 3
+  localparam logic [15:0] REG_ONLINE_CTRL = 16'h0D00;
+  localparam logic [15:0] REG_ONLINE_MASK_LO = 16'h0D04;
+  localparam logic [15:0] REG_ONLINE_MASK_HI = 16'h0D08;
+  localparam logic [15:0] REG_ONLINE_STATUS = 16'h0D0C;
+  localparam logic [15:0] REG_COLLAR_WINDOW = 16'h4000;  // + 0x100 c + 4 r, wait states
+
+  // Bits of STATUS
+  localparam int unsigned ST_BUSY = 0;
+  localparam int unsigned ST_DONE = 1;
+  localparam int unsigned ST_PASS = 2;
+  localparam int unsigned ST_KEYON_ACTIVE = 3;
+  localparam int unsigned ST_KEYON_DONE = 4;
+  localparam int unsigned ST_KEYON_PASS = 5;
+  localparam int unsigned ST_ONLINE_ACTIVE = 6;
+  localparam int unsigned ST_FUSE_STATE = 8;  // [9:8]
+  localparam int unsigned ST_FUSE_BUSY = 10;
+
+  // Bits of INT_STATUS and INT_ENABLE
+  localparam int unsigned INT_DONE = 0;
+  localparam int unsigned INT_FAIL = 1;
+  localparam int unsigned INT_TIMEOUT = 2;
+  localparam int unsigned INT_ONLINE_ERR = 3;
+  localparam int unsigned INT_FUSE_ERR = 4;
+  localparam int unsigned INT_OVERFLOW = 5;
+  localparam int unsigned INT_W = 6;
+
+  // Bits of ERR_STATUS
+  localparam int unsigned ERR_APB_CMD_REJECTED = 0;
+  localparam int unsigned ERR_TAP_CMD_REJECTED = 1;
+  localparam int unsigned ERR_OVER_BUDGET = 2;
+  localparam int unsigned ERR_ILLEGAL_WRITE = 3;
+  localparam int unsigned ERR_W = 4;
+
+endpackage

@@ -1,0 +1,1 @@
+amb_addr_scramble.sv

@@ -437,6 +437,7 @@ package amb_pkg;
   // and every elem_taken returns one.
   typedef struct packed {
     amb_mode_e mode;
+    logic func_en;  // functional traffic allowed: fuse load over and no key-on pending
     logic diag;
     logic start;
     logic abort_run;
@@ -476,8 +477,38 @@ package amb_pkg;
     logic online_busy;
     logic online_err;  // sticky until the online enable falls
     logic online_pass;  // pulse: one full online pass ended with a matching signature
+    logic fail_drop;  // pulse: production mode dropped a record at the full local queue
+    logic rerun;  // pulse: diagnostic resume, resend the program from element 0
     logic chain_out;
   } amb_rsp_t;
+
+  // COLLAR TEST PATH
+  // The engine issues at most one test access per cycle. Addresses are logical: the collar port
+  // scrambles them and, in raw mode, maps words at or above the depth onto the spare-row macro.
+  typedef struct packed {
+    logic [ELEM_IDX_W-1:0] elem;
+    logic [OP_IDX_W-1:0] op;
+    logic [MAX_RAW_ADDR_W-1:0] addr;
+    logic [HAMMER_W-1:0] repeat_idx;
+    logic op_last;  // last access of its operation (the last repeat of a hammer)
+  } amb_test_tag_t;
+
+  typedef struct packed {
+    logic rd;
+    logic wr;
+    logic cmp;  // compare this read
+    logic [MAX_IO_W-1:0] wr_data;
+    logic [MAX_IO_W-1:0] exp_data;
+    amb_test_tag_t tag;
+  } amb_test_op_t;
+
+  // Read data returned to the comparator, aligned with what the read expected
+  typedef struct packed {
+    logic cmp;
+    logic [MAX_IO_W-1:0] rd_data;
+    logic [MAX_IO_W-1:0] exp_data;
+    amb_test_tag_t tag;
+  } amb_test_rd_t;
 
   // HUB-INTERNAL INTERFACES
   typedef struct packed {

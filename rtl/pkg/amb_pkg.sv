@@ -595,6 +595,7 @@ package amb_pkg;
   localparam logic [15:0] REG_FIFO_HEAD_INFO = 16'h0808;
   localparam logic [15:0] REG_FIFO_HEAD_ADDR = 16'h080C;
   localparam logic [15:0] REG_FIFO_HEAD_BITS = 16'h0810;  // + 4 k, k = 0 to 4
+  localparam logic [15:0] REG_FIFO_HEAD_REPEAT = 16'h0824;  // [15:0] first failing repeat
   localparam logic [15:0] REG_FIFO_POP = 16'h0830;
   localparam logic [15:0] REG_PROG_DESC_LO = 16'h0A00;  // + 8 e, e = 0 to 63
   localparam logic [15:0] REG_PROG_DESC_HI = 16'h0A04;  // + 8 e

@@ -1,0 +1,174 @@
+Architecture
+============
+
+Algedi-MBIST is one hub and one collar per SRAM. The hub holds everything that is shared: the TAP
+and APB access, the register file, the scheduler with its March sequencer slots and program store,
+the failure FIFO, and later the repair, fuse and online controllers. The collar holds everything that
+depends on the memory's shape: the test engine with its address and data generators, the functional
+and test mux, the comparator, failure capture, and later redundancy analysis, repair steering and
+the transparent-test save register. The hub sends a collar one element descriptor per March element,
+never an address or a data word, so each collar runs one access per cycle over its own address range
+and the hub's wiring does not grow with the data width.
+
+Block diagram
+-------------
+
+::
+
+        tck tms tdi tdo/tdo_en     APB4 slave        irq      fuse port   keyon_req/done/pass
+             |                        |               ^           |              |
+   +---------v------------------------v---------------+-----------v--------------v----------+
+   | amb_hub                                                                                 |
+   |   amb_tap --> amb_tap_bridge --+                                                        |
+   |   (tck domain)  four-phase     +--> amb_apb_regs + amb_status --> irq, status           |
+   |                                |      | run_cfg, commands, program store port          |
+   |                                |      v                                                 |
+   |                                |   amb_scheduler --- amb_prog_store (built-in + 64)    |
+   |                                |      | first fit, budget, timeout, key-on              |
+   |                                |      +-- amb_march_seq x slots (element index/collar)  |
+   |   amb_fail_fifo <-- round-robin tree <----------------+------------------+              |
+   +-----------^------------------------------------------|------------------|--------------+
+               | fail records (valid/ready)               | amb_cmd_t        ^ amb_rsp_t
+               |          amb_link: LINK_STAGES registers and skid buffers on every path
+   +-----------|------------------------------------------v------------------|--------------+
+   | amb_collar (one per SRAM instance)                                                      |
+   |   amb_collar_engine --> amb_addr_gen --> amb_addr_scramble --+                          |
+   |         |                amb_data_gen                         v                         |
+   |         |                         func_req ----------> amb_collar_port ----> mem_req    |
+   |         |                                              (mux, steering)  ----> spare_req |
+   |         +--> amb_fail_capture <-- amb_compare <-- read data <------------- mem_rsp      |
+   |               (local queue)                                      func_rsp <--           |
+   +-----------------------------------------------------------------------------------------+
+
+Clocks and resets
+-----------------
+
+Everything runs on the 450 MHz ``clk`` except the TAP controller and its shift registers, which run
+on the 50 MHz ``tck``. The only crossings are the four-phase request and acknowledge of the TAP
+register access and the STATUS snapshot, both through the ``amb_sync`` wrapper. Each domain has its
+own active-low asynchronous reset. Core flops use ``amb_rst_sync``, so assertion is immediate and
+release is synchronized. The TAP controller is the exception and resets straight from ``trst_n``,
+because it must follow TMS from the first TCK edge after the release. That release is a
+recovery-timing exception in the constraints.
+
+Partition
+---------
+
+========================  =======  =================================================================
+Unit                      Sits in  Modules
+========================  =======  =================================================================
+Access and registers      hub      amb_tap, amb_tap_bridge, amb_apb_regs, amb_status
+Scheduler and sequencers  hub      amb_scheduler, amb_march_seq, amb_prog_store
+Failure FIFO              hub      amb_fail_fifo
+Test engine               collar   amb_collar_engine, amb_addr_gen, amb_data_gen
+Collar datapath           collar   amb_collar, amb_collar_port, amb_addr_scramble, amb_repair_steer, amb_word_cam
+Compare and capture       collar   amb_compare, amb_fail_capture
+Link and wrappers         common   amb_link, amb_skid, amb_sync, amb_rst_sync, amb_ram_1r1w
+========================  =======  =================================================================
+
+The configuration package defines one ``amb_cfg_t`` per build, and every unit takes the whole struct
+or its own shape from it. Functional and macro port structs and the link structs are type
+parameters. Storage above 4,096 bits goes through ``amb_ram_1r1w``, which in this release means
+the failure FIFO (64 records of 195 bits). The program store is 64 entries of 64 bits in flops.
+
+Links
+-----
+
+Each collar has its own point-to-point command and response links, ``LINK_STAGES`` register stages
+each (1 by default, 2 in the maximum-shape build). The command link carries the mode, start and
+abort, the run parameters, element descriptors with a credit, and collar register reads. The
+response link carries element taken, done, fail, stalled and rerun, and the register read answer.
+Fail records travel on their own valid and ready path with a two-entry skid buffer per stage, so no
+stage has a combinational ready path and nothing is lost when the FIFO pushes back.
+
+The sequencer slot keeps an element index per collar. A collar holds its current and its next
+descriptor. As soon as the next-descriptor register frees, the slot sends the following element, and
+one program store fetch serves every collar of the group that needs the same element in that cycle.
+Collars of one group therefore run back to back at their own pace, and the group only joins at the
+end.
+
+Collar pipeline
+---------------
+
+The engine expands an element into one access per cycle. Nothing in the pipeline stalls in
+production mode, and a read right after a write to the same address is in order at the macro, so an
+element boundary needs no drain.
+
+=====  ===================================================================================
+Stage  Work
+=====  ===================================================================================
+1      Address generator: next logical address of the element's order, from a two-entry queue
+2      Operation decode, data background and polarity, scramble to physical row and mux select
+3      Test access register in front of the functional and test mux
+4      Macro access, read latency 1 or 2
+5      Read data capture, then XOR with the delayed expected data
+6      OR reduction over up to 148 bits, split over two stages
+7      Failure capture: fail vector, element, operation and address into the local queue
+=====  ===================================================================================
+
+The address generator is loaded with the next element while the current one runs, so an element
+boundary costs 0 to 2 idle cycles. Gray order walks precomputed index intervals whose codes are in
+range, which gives one in-range address per cycle with no search. Complement order runs two cursors.
+The data generator reduces every background to one value for the even IOs and one for the odd IOs,
+because a mux of two or more gives every IO of a word the same column parity.
+
+Diagnostic mode adds a credit check in front of stage 1. An address starts only when the local
+queue has room for every compared read of that address plus the reads in flight. When it has not,
+the collar stops at the address boundary, and when room returns it reruns the program from element
+0 at speed with capture suppressed up to the stop point. The rerun rebuilds the memory state and the
+access history, so a recovery fault that a replayed write would repair still shows.
+
+Failure FIFO
+------------
+
+Each collar's records reach the hub through its link and a round-robin arbiter tree, registered at
+every level, that moves one record per cycle into the 64-entry FIFO. Production-mode records that
+meet a full FIFO are taken and dropped with a count, and diagnostic-mode records wait. The head is
+read without side effects through the register file, and only an explicit POP removes it, so the two
+masters cannot tear a record.
+
+Scheduler
+---------
+
+At each run start the scheduler sums every group's width (``W + C`` of its collars) a few collars per
+cycle, then starts groups by first fit. In each cycle with a free slot it starts the
+lowest-numbered pending group that fits in the unused toggle budget, at most one per cycle, and it
+retires at most one finished slot per cycle. A group wider than the whole budget is skipped with an
+error. Per-slot timers count running cycles that are not stalled, so a diagnostic stall never times
+a group out.
+
+Budgets
+-------
+
+==============================  ==========================================  ======================================================
+Budget                          Figure                                      How it is met
+==============================  ==========================================  ======================================================
+Clock                           450 MHz, ASAP7 slow corner                  compare over two stages, registered hub fan-out and arbiter levels
+Operation rate                  one access per cycle per collar             no stall in production mode, generator queue, next descriptor held
+Element turnaround              at most 6 idle cycles                       generator loaded during the current element, 0 to 2 cycles in practice
+Key-on length                   within 2% of the model                      deterministic first fit that the model repeats
+Functional wait, online test    at most 2 cycles                            two-consecutive-steal limit, joint over both 1R1W ports (later work)
+Power-up repair                 at most 4,096 cycles                        chain of about 700 bits, pipelined fuse reads (later work)
+Redundancy                      97% of allocator-repairable maps            coverage check over stored fault vectors (later work)
+==============================  ==========================================  ======================================================
+
+Key-on schedule of the default build. The group widths are 152, 132, 74, 107, 97, 98, 96 and 64
+bits against a budget of 512, with four slots. March C- takes ``10 x depth`` cycles per collar.
+
+=====  =====  ==================  ===============  =================
+Group  Width  Longest collar      Start (cycles)   End (cycles)
+=====  =====  ==================  ===============  =================
+0      152    4096 words          0                40,960
+1      132    3072 words          0                30,720
+2      74     2048 words          0                20,480
+3      107    1024 words          0                10,240
+4      97     640 words           10,240           16,640
+5      98     256 words           16,640           19,200
+6      96     128 words           19,200           20,480
+7      64     64 words            20,480           21,120
+=====  =====  ==================  ===============  =================
+
+Groups 0 to 3 fill the four slots and use 465 of the 512 bits, and each later group waits for a slot.
+Group 0 sets the length at 40,960 cycles plus the element turnarounds and the start and end overhead,
+under 100 cycles in all. The reference model applies the same rules, and the measured KEYON_CYCLES
+must land within 2% of its figure.

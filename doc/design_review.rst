@@ -1,0 +1,168 @@
+Design review
+=============
+
+The architecture was reviewed twice by readers who took no part in it. They worked concrete cases
+through it, such as operations meeting on the same state, full queues, and errors and resets in
+mid-operation, and recomputed its budgets. Each finding below is a failing case they could show.
+The first review (DR-01 to DR-12) came before any design work, and every fix is in the architecture
+and in the interface specification. The second review (DR-13 to DR-17) came while the first units
+were being written. Its five cases are settled in the interface specification now, and the tests
+for the units that are not built yet are planned.
+
+Tests are named as in the test lists (``dv/tests/cases/*.list``, run by ``make test``) or by their
+unit testbench under ``dv/unit``. A test marked planned does not exist yet, and its finding stays in
+the known issues list (``dv/known_issues.txt``) until it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - DR-01
+     - A fuse image with a flipped bit, or one whose programming was cut short, applies no repair.
+       The functional ports waited for an applied or blank image, so they stayed not ready for ever.
+       A corrupt record count also ran the load past its cycle budget.
+     - high
+     - Ready is released on every load outcome. Records are bounded by the build's spares and must
+       come in increasing chain order. The valid word is programmed last. A corrupt image sets the
+       fuse error interrupt.
+     - planned: ``fuse_corrupt_image`` (CRC bit, bad count, out-of-order record, cut programming),
+       when the fuse controller lands
+   * - DR-02
+     - With the key-on strap high, ready rose after the fuse load, a functional write was accepted,
+       and the key-on March then overwrote it.
+     - high
+     - With the strap high, every functional port stays not ready until the key-on test ends, and any
+       collar in a test mode holds ready low.
+     - ``keyon_func``
+   * - DR-03
+     - A toggle handshake between TCK and the core replayed the last TAP access after a core reset,
+       and performed an access nobody issued after a TAP reset, popping a FIFO entry that was never
+       read.
+     - high
+     - Four-phase request and acknowledge. The core acts only on a request rise seen after its own
+       reset. A TAP reset drops the request and reports it lost.
+     - ``reset_domains``, ``reset_first_cycle``, ``tb_access`` unit bench
+   * - DR-04
+     - A 65,536-word collar with spare rows has 65,568 raw words. A 16-bit generator wrapped onto the
+       main rows and never tested the spare rows.
+     - high
+     - The raw address is ``clog2(depth + R x mux)`` bits, up to 17, in the generator, the fail record
+       and the fault table, and LFSR polynomials go to 17 bits.
+     - ``march_dr04_spare_row`` (build 2). The part where the faulty spare is never allocated is
+       planned with redundancy analysis.
+   * - DR-05
+     - Must-repair bound spare row 0 during element 1, and the fault in spare row 0 itself showed up
+       later in the same test, so the signature mapped a row onto a faulty spare.
+     - high
+     - Must-repair only reserves spares by count. Spares are bound after the program ends, from the
+       usable ones, and the result is not repairable when more are reserved than are usable.
+     - planned: ``bira_must_repair_spare_fault`` (unit) and ``march_dr05_spare_fault`` on collars 2
+       and 7
+   * - DR-06
+     - In diagnostic mode a 256-repeat hammer read made 256 records, and a stall between the write
+       at A and the read at A+1 of a 55/AA element hid the recovery fault, so detection depended on
+       how fast the host popped.
+     - medium
+     - One record per hammer operation. A collar stops only at an address boundary, with room for
+       every record of the address. Resume is the rerun of DR-16.
+     - ``march_dr06_hammer``, ``march_dr06_recovery``
+   * - DR-07
+     - Gray order over 640 words visited codes 768 to 895, which are out of range, and never visited
+       512 to 639.
+     - high
+     - Gray order keeps only the codes below the depth and skips the others without a bubble.
+     - ``amb_engine_tb`` (every order, up and down, raw and repaired, each address once, no bubble)
+   * - DR-08
+     - A functional write to the held word in the restore cycle was lost, a 1R1W read in the restore
+       cycle returned the inverse, a functional read saw a later write, and a write merged after the
+       inverse write raised a false online error.
+     - high
+     - The hold includes the restore cycle. Inverse and restore data come from the save register
+       when they reach the macro. Writes in the restore cycle merge into the restore data, reads
+       return the value as of their cycle, and the second read is compared with what was written.
+     - planned: ``online_window_writes`` (every cycle of the window, SP and 1R1W, latency 1 and 2)
+       and the transparent-restore proof
+   * - DR-09
+     - The LFSR prefetch queue, sized from the longest out-of-range run and fed two states per
+       cycle, ran dry. Depth 33 needs 21 cycles for 16 addresses in one stretch, so one-operation
+       elements got bubbles.
+     - medium
+     - Four states per cycle, and a queue sized from the worst shortfall over any window, which the
+       reference model computes per shape.
+     - planned: LFSR cases in ``amb_engine_tb`` on every depth of the sweep
+   * - DR-10
+     - A TAP poll that captured ready low had to scan again, which started a new access. A read of
+       the FIFO's last word popped it, so the rescan tore entry k and lost entry k+1, and an APB read
+       in the middle of a TAP read did the same.
+     - medium
+     - Start bit in the access register, so a scan with start low only captures. The result is held
+       until captured with ready high, a start while busy is rejected, FIFO reads have no side
+       effect, and POP is an explicit write.
+     - ``tap_poll``, ``fifo_drain_mixed``, ``openocd_march``
+   * - DR-11
+     - Lockstep element broadcast made shallow collars wait for the deepest collar of their group.
+       Collar 3 idled about 1,030 and 2,050 cycles between March C- elements in the key-on test.
+     - medium
+     - The slot keeps an element index per collar and sends each collar its next element as soon as
+       it has room. One fetch serves every collar that needs the element, and the group joins at the
+       end.
+     - ``march_keyon_throughput``
+   * - DR-12
+     - A fault table of row and column counters cannot tell map P, cells (10,3) and (20,5), from map
+       Q, cells (10,5) and (20,3), on a collar with one spare row and one spare IO, so any allocation
+       fails one of them while claiming repair.
+     - medium
+     - The table stores each tracked row's failing IO vector. The coverage check runs over the stored
+       vectors, and overflow means not repairable.
+     - planned: ``bira_maps`` (maps P and Q, then 2,000 maps per configuration checked cell by
+       cell)
+   * - DR-13
+     - In online test on a 1R1W collar the engine stole the read port in cycle t. A functional read
+       of A waited to t+1 while a functional write of A presented in t was accepted at once, so the
+       read returned the new value, against the order presented.
+     - high
+     - Settled in the specification: a same-address read and write presented in one cycle are
+       accepted together, ones in consecutive cycles in presented order, steals are counted over
+       both ports jointly, and no further steal is made until both waiting accesses are accepted.
+       Each wait stays within two cycles.
+     - planned: ``online_1r1w_order`` and the two-cycle stall bound proof, when online test lands
+   * - DR-14
+     - One main row with a word-line fault fails every IO, spare IOs included. Marking every spare
+       IO with a fault as unusable then disabled all spare columns, so a map that needs that row's
+       spare row and one spare column was reported not repairable.
+     - medium
+     - Settled in the specification: a fault of a main row in a spare IO stays an ordinary cell
+       fault. A spare IO is usable when it has no fault in any row that is not replaced, decided
+       during allocation.
+     - planned: ``bira_spare_io_row_fault`` (unit), when redundancy analysis lands
+   * - DR-15
+     - A core reset while a TAP access was outstanding left the TAP's request high with nothing to
+       answer it, because the core ignored requests that were already high when it left reset. Every
+       later start was rejected as busy until a TAP reset.
+     - high
+     - Settled in the specification: the core acknowledges a request that is high when it leaves
+       reset with a lost status and does not perform it.
+     - ``reset_domains`` (core reset with a TAP access outstanding), ``reset_first_cycle``
+   * - DR-16
+     - On resume after a diagnostic stall the collar replayed the write before the stop point. A
+       write that had failed through a recovery fault succeeded on the replay, the following read
+       passed, and the fault was hidden.
+     - high
+     - Settled in the specification: resume reruns the program at speed from element 0 with capture
+       suppressed up to the stop point, never a lone replayed write.
+     - ``march_dr06_recovery``, ``amb_engine_tb`` (stall and rerun cases)
+   * - DR-17
+     - A synchronizer on the release of ``trst_n`` kept the TAP controller in reset for two more TCK
+       edges, so it missed the first TMS values and a host that moved on at once landed in the wrong
+       state.
+     - medium
+     - Settled in the specification: the controller resets directly from ``trst_n``. The release
+       must meet half a TCK period of recovery or come with TMS high, and the release is a
+       recovery-timing exception with that reason.
+     - ``reset_first_cycle`` (TMS sequence from the first TCK edge after the release),
+       ``idcode_bypass``

@@ -1,0 +1,961 @@
+Algedi-MBIST interface specification
+====================================
+
+Algedi-MBIST tests and repairs up to 64 embedded SRAM instances. The block is one hub and one
+collar per SRAM. The hub carries the tester's IEEE 1149.1 TAP, a 32-bit APB4 slave for safety
+software, an interrupt, the fuse interface, the key-on strap and its result pins. Each collar sits
+between the functional logic and its macro, keeps the macro's own single-port (SP) or one-read
+one-write (1R1W) interface on the functional side, and drives the main macro and a small spare-row
+macro on the other side.
+
+This document states what is seen at those ports and through the registers. It is written so that
+a reference model and its tests can be built from it alone. Where this document and the RTL
+disagree, the RTL is changed. Features that are specified here but not built yet are collected in
+`Features not built yet`_, and every other section notes where a field exists whose behaviour comes
+later.
+
+Conventions used throughout:
+
+* A cycle is one period of ``clk`` unless TCK is named. A pulse is high for exactly one cycle.
+* ``W`` is a collar's data width, ``C`` its spare column count, ``R`` its spare row count, ``mux``
+  its column mux factor and ``depth`` its word count. The macro is ``W + C`` bits wide and the spare
+  IOs are its top ``C`` bits.
+* ``N`` is the number of words a test visits: ``depth`` in repaired mode and
+  ``depth + R x mux`` in raw mode.
+* Bits of a port or field above a collar's own width are ignored on input and driven to 0 on
+  output.
+
+Top-level ports
+---------------
+
+The top module is ``amb_top``. It takes a build number and a configuration struct, and the
+functional and macro port structs are type parameters with the package's structs as defaults.
+
+Clocks, resets and the TAP:
+
+==============  =====  =====  ===============================================================
+Port            Dir    Width  Description
+==============  =====  =====  ===============================================================
+``clk``         in     1      Core clock, 450 MHz. Hub, collars, APB, fuse port, functional side.
+``rst_n``       in     1      Core reset, active low, asynchronous assert, synchronized release.
+``tck``         in     1      TAP clock, 50 MHz. Runs only the TAP controller and its registers.
+``trst_n``      in     1      TAP reset, active low, asynchronous, not synchronized (see `Resets`_).
+``tms``         in     1      TAP mode select, sampled on the rising edge of ``tck``.
+``tdi``         in     1      TAP data in, sampled on the rising edge of ``tck``.
+``tdo``         out    1      TAP data out, changes on the falling edge of ``tck``, meaningful with ``tdo_en``.
+``tdo_en``      out    1      High while in Shift-IR or Shift-DR, changes on the falling edge.
+==============  =====  =====  ===============================================================
+
+APB4 slave, interrupt, fuse array and key-on:
+
+==================  =====  =====  ===========================================================
+Port                Dir    Width  Description
+==================  =====  =====  ===========================================================
+``psel``            in     1      APB select.
+``penable``         in     1      APB enable (access phase).
+``pwrite``          in     1      APB write.
+``paddr``           in     16     Byte address. Bits 1:0 are ignored.
+``pwdata``          in     32     Write data.
+``pstrb``           in     4      Write strobes. Only strobed bytes are written.
+``pprot``           in     3      Accepted and ignored.
+``prdata``          out    32     Read data, valid with ``pready`` in the access phase.
+``pready``          out    1      Low in reset and for wait states (see `APB slave`_).
+``pslverr``         out    1      Error response, valid with ``pready``.
+``irq``             out    1      Level interrupt, registered (see `Interrupt`_).
+``fuse_req_valid``  out    1      Fuse request valid. Held low in this release.
+``fuse_req_ready``  in     1      Fuse array accepts the request.
+``fuse_req_write``  out    1      1 programs a word, 0 reads it.
+``fuse_req_addr``   out    10     Fuse word address (1,024 words of 32 bits).
+``fuse_req_wdata``  out    32     Bits to program. Programming only sets bits.
+``fuse_rsp_valid``  in     1      One response per request, in request order.
+``fuse_rsp_rdata``  in     32     Read data of a read request.
+``keyon_req``       in     1      Key-on strap. Sampled once per core reset (see `Key-on test`_).
+``keyon_done``      out    1      Level. A key-on test has ended since the core reset.
+``keyon_pass``      out    1      Level. Result of the last key-on test, meaningful with ``keyon_done``.
+==================  =====  =====  ===========================================================
+
+Per collar (arrays indexed by collar number ``c``):
+
+================  =====  =================  =================================================
+Port              Dir    Type               Description
+================  =====  =================  =================================================
+``func_req[c]``   in     ``func_req_t``     Functional request, see `Functional port`_.
+``func_rsp[c]``   out    ``func_rsp_t``     Ready signals and read data.
+``mem_req[c]``    out    ``mem_req_t``      Main macro access, see `Macro ports`_.
+``mem_rsp[c]``    in     ``mem_rsp_t``      Main macro read data.
+``spare_req[c]``  out    ``mem_req_t``      Spare-row macro access. Idle when ``R`` is 0.
+``spare_rsp[c]``  in     ``mem_rsp_t``      Spare-row macro read data.
+================  =====  =================  =================================================
+
+Fields of the default structs:
+
+================  ==================  ======  =============================================
+Struct            Field               Width   Meaning
+================  ==================  ======  =============================================
+``func_req_t``    ``rd_valid``        1       Read request.
+``func_req_t``    ``rd_addr``         16      Read word address.
+``func_req_t``    ``wr_valid``        1       Write request.
+``func_req_t``    ``wr_addr``         16      Write word address.
+``func_req_t``    ``wr_data``         144     Write data.
+``func_req_t``    ``wr_be``           18      Byte enables, bit k covers data bits 8k+7:8k.
+``func_rsp_t``    ``rd_ready``        1       Read accepted when ``rd_valid`` is also high.
+``func_rsp_t``    ``wr_ready``        1       Write accepted when ``wr_valid`` is also high.
+``func_rsp_t``    ``rd_valid``        1       ``rd_data`` carries read data this cycle.
+``func_rsp_t``    ``rd_data``         144     Read data.
+``mem_req_t``     ``rd_en``           1       Read.
+``mem_req_t``     ``rd_addr``         16      Physical read word address.
+``mem_req_t``     ``wr_en``           1       Write.
+``mem_req_t``     ``wr_addr``         16      Physical write word address.
+``mem_req_t``     ``wr_data``         148     Write data, ``W + C`` bits used.
+``mem_req_t``     ``wr_mask``         148     Per-bit write enable.
+``mem_rsp_t``     ``rd_data``         148     Read data, ``read_lat`` cycles after the read.
+================  ==================  ======  =============================================
+
+Builds and shapes
+-----------------
+
+A build is one configuration: number of collars, sequencer slots (up to 8), groups (up to 8), link
+stages (1 to 4), failure FIFO depth and the reset toggle budget, plus one shape per collar. A shape
+gives ``depth`` (64 to 65,536 words), ``W`` (8 to 144), port kind, ``mux`` (1, 2, 4 or 8), read
+latency (1 or 2), ``R`` (0 to 4, with ``R x mux`` at most 32), ``C`` (0 to 4), spare words (0 or 8),
+the redundancy scheme, a row scramble and the default group. Every build's values are readable in
+BUILD_INFO and the SHAPE registers, so a test never needs the RTL to know the shape it runs on.
+
+The shipped builds are: 0 default (16 collars), 1 minimum (one 64x8 collar, no spares), 2 maximum
+shape (one 65,536x144 collar, four spare rows and columns, two link stages), 3 spare sweep (8
+collars) and 4 wide (64 collars). All builds have 4 slots except builds 1 and 2 (one slot), a
+64-entry FIFO and IDCODE 0x1A3B_1001.
+
+Default build:
+
+======  =============  ======  ===  =======  ============  =====  =====  =====================
+Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Group  Row scramble
+======  =============  ======  ===  =======  ============  =====  =====  =====================
+0       4096 x 72      SP      8    2        4 / 4 / 0     RM     0      none
+1       4096 x 72      SP      8    2        4 / 4 / 0     ESP    0      none
+2       3072 x 64      SP      8    2        2 / 2 / 0     ESP    1      none
+3       2048 x 64      1R1W    4    1        2 / 2 / 0     ESP    1      none
+4       2048 x 39      SP      4    1        2 / 1 / 0     RM     2      none
+5       1536 x 32      SP      4    1        2 / 2 / 0     ESP    2      none
+6       1024 x 72      SP      4    2        2 / 2 / 0     RM     3      4 bits, swap 0 and 1, invert 2
+7       1024 x 32      1R1W    4    1        1 / 1 / 0     ESP    3      none
+8       512 x 64       SP      4    1        1 / 1 / 0     ESP    4      none
+9       640 x 32       SP      2    1        0 / 0 / 8     WORD   4      none
+10      256 x 32       SP      2    1        0 / 2 / 0     ESP    5      3 bits, swap 0 and 1, invert 0
+11      256 x 64       1R1W    2    1        0 / 0 / 8     WORD   5      none
+12      128 x 64       1R1W    1    1        0 / 0 / 8     WORD   6      none
+13      128 x 32       SP      1    1        0 / 0 / 8     WORD   6      none
+14      64 x 32        SP      1    1        0 / 0 / 0     NONE   7      none
+15      64 x 32        1R1W    1    2        0 / 0 / 8     WORD   7      none
+======  =============  ======  ===  =======  ============  =====  =====  =====================
+
+The default toggle budget is 512. The scramble of a shape maps the logical row (word address
+divided by ``mux``) to the physical row: physical row bit ``i`` is logical row bit ``perm[i]``,
+inverted where ``invert[i]`` is set, for the low ``scramble_bits`` bits, and the remaining bits pass
+straight. Collar 6 has ``perm = (1, 0, 2, 3)`` and ``invert = 0b0100``, collar 10 has
+``perm = (1, 0, 2)`` and ``invert = 0b001``.
+
+Resets
+------
+
+There are two reset domains. Each can be asserted alone, at any time, in mid-traffic.
+
+``rst_n`` resets the core domain: hub, collars, APB slave, fuse controller and the core half of the
+TAP bridge. Assertion is asynchronous. Release is synchronized, and the core leaves reset on the
+third rising edge of ``clk`` after ``rst_n`` rises at the latest. While the core is in reset and
+after a core reset alone:
+
+* ``pready`` is low, so no APB transfer completes. A transfer presented during reset waits and
+  completes after the core leaves reset, against reset values.
+* Every functional ``rd_ready`` and ``wr_ready`` is low, ``mem_req`` and ``spare_req`` are idle
+  (``rd_en`` and ``wr_en`` low), and ``fuse_req_valid`` is low. Reads accepted before the reset and not yet returned never return.
+  Macro contents are not reset. A test cut by the reset leaves its partial pattern in the macro.
+* Every register, the FIFO and its overflow count, the interrupt state, the scheduler, the program
+  store and every collar return to their reset values. ``irq``, ``keyon_done`` and ``keyon_pass``
+  are low. Any run, key-on test or diagnostic stall ends without a result.
+* The TAP controller, its IR and any scan in progress are not affected. A TAP register access that
+  was outstanding is answered as lost (see `Register access protocol`_). The STATUS data register
+  shows bit 31 low.
+* After the core leaves reset the fuse load runs and ends (in this release it reports blank after
+  a few cycles), and the key-on strap is sampled (see `Key-on test`_). Functional ``ready`` rises no later
+  than 16 cycles after the core leaves reset when ``keyon_req`` is low.
+
+``trst_n`` resets the TAP domain: the TAP controller goes to Test-Logic-Reset, the IR loads
+IDCODE, and the TAP half of the bridge is cleared. While ``trst_n`` is low the TAP ignores TMS and
+TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the
+same effect on the bridge. A TAP reset alone never changes core state and never makes the core
+perform an access. An access whose request the core had already seen is performed once and its
+result is dropped. One it had not seen is never performed. Either way the next capture of
+REG_ACCESS shows lost.
+
+The TAP controller leaves reset directly on the release of ``trst_n``, without a synchronizer,
+because IEEE 1149.1 requires it to follow TMS from the first rising edge of TCK after the release.
+A synchronized release would make it miss its first TMS values. The release must therefore either
+come at least half a TCK period before the next rising edge of TCK (at or before the falling edge),
+or TMS must be high at that rising edge. With TMS high the first next-state is Test-Logic-Reset
+whether or not a late release has reached every flop. The release of ``trst_n`` against ``tck`` is
+a recovery-timing exception for this reason.
+
+Functional port
+---------------
+
+A request is accepted in a cycle in which its valid and the matching ready are both high. The
+functional logic holds valid and the payload stable until the request is accepted. A read accepted
+in cycle ``t`` returns ``rd_data`` with ``rd_valid`` high in cycle ``t + read_lat`` exactly. Reads
+return in acceptance order. A write accepted in cycle ``t`` updates the bytes whose enables are set,
+and a write with no byte enable set is accepted and changes nothing.
+
+* SP collars have one ready (``rd_ready`` equals ``wr_ready``). The functional logic never raises
+  ``rd_valid`` and ``wr_valid`` together on an SP collar. The collar asserts on it, and the outcome
+  is undefined.
+* 1R1W collars accept a read and a write in the same cycle. When they address the same word, the
+  read returns the value before the write (read first). The testbench macro model behaves the same.
+* A read accepted after a write returns the written data, with no gap needed between them.
+* Addresses must be below ``depth``. The collar asserts on a larger address, and the outcome is
+  undefined. Bits of ``rd_addr`` and ``wr_addr`` above the collar's address width are ignored.
+* Bits of ``rd_data`` at and above ``W`` are 0. ``rd_data`` is meaningful only with ``rd_valid``.
+
+``ready`` is low in reset, until the power-up fuse load has ended, while a key-on test is pending
+or running, whenever the collar is in a test mode, and while the last test accesses drain after a
+test mode ends. A collar enters test mode when its group starts and leaves it when its group ends,
+so collars outside the running groups keep serving functional traffic during a run. Functional and
+test accesses never share a macro cycle. A functional read accepted before a collar enters test
+mode returns its data normally, and test accesses begin only after it. A test overwrites the
+contents of every word it visits.
+
+When no online test is running, a collar in functional mode holds both readies high.
+
+Macro ports
+-----------
+
+The collar drives ``mem_req`` every cycle. An access in cycle ``t`` returns ``mem_rsp.rd_data`` in
+cycle ``t + read_lat``. An SP macro uses ``rd_addr`` when ``rd_en`` is high and ``wr_addr`` when
+``wr_en`` is high, and the collar never raises both on an SP collar. A 1R1W macro takes one read
+and one write per cycle, read first on the same word.
+
+Addresses on the macro ports are physical. For a logical word address ``a`` below ``depth`` the
+collar sends ``{scramble(a / mux), a mod mux}`` to the main macro, for functional and test
+accesses alike, so the functional logic sees a plain memory. Bit ``i`` of the word at mux select
+``m`` sits in physical column ``i x mux + m``. In raw test mode, logical addresses from ``depth`` to
+``depth + R x mux - 1`` go to the spare-row macro at word ``a - depth``, whose physical row is
+``(a - depth) / mux``, counted after the main rows (row ``depth / mux + (a - depth) / mux`` of the
+raw space).
+
+Write masks:
+
+* Functional writes set the mask bits of the enabled bytes of the ``W`` data bits. Spare IO bits
+  are not written while no spare column is in use.
+* Raw-mode test writes set all ``W + C`` mask bits.
+* Repaired-mode test writes set the ``W`` data bits and leave the spare IOs unwritten.
+
+APB slave
+---------
+
+The APB4 slave inserts wait states, and the master must follow ``pready`` in every case:
+
+* a register transfer completes within 8 cycles of its setup phase
+* a collar window read waits for the collar's answer over the link and completes within 40 cycles
+* a transfer that finds a TAP access in progress waits for it to finish first
+* every transfer waits while the core is in reset.
+
+``pslverr`` is raised with ``pready`` for:
+
+* an address with no register (read data 0)
+* a write to a read-only register, or to a register of a collar or group that the build does not
+  have
+* a write with a value the register does not accept (listed per register)
+* a rejected command (see `Commands and errors`_)
+* a write to the program store or program table while a run is active
+* a FIFO_POP write when the FIFO is empty.
+
+A write answered with ``pslverr`` changes nothing. Every such write sets ERR_ILLEGAL_WRITE, except a
+rejected command, which sets ERR_APB_CMD_REJECTED or ERR_TAP_CMD_REJECTED instead. Reads never
+have side effects. Reads of write-only registers return 0 without error. Partial strobes write only
+the strobed bytes, which also holds for W1C registers, and a value check applies to the register
+value after the strobed bytes are merged.
+
+Shadowed registers (RWS in the map) are read back from the shadow. Software writes them at any
+time, including during a run, and an accepted RUN copies every shadow into the active
+configuration in its accept cycle, so writes during a run never change the running test.
+
+Register map
+------------
+
+Offsets are byte offsets. Index ``g`` is a group (0 to 7), ``c`` a collar (0 to 63), ``e`` a
+program store entry (0 to 63), ``k`` as noted. A register of a group at or above the build's group
+count, or of a collar at or above its collar count, reads 0 and answers a write with ``pslverr``.
+Unlisted bits read 0 and ignore writes.
+
+=============================  ==================  ======  ==============================  ===================================================
+Offset                         Name                Access  Reset                           Fields
+=============================  ==================  ======  ==============================  ===================================================
+0x000                          ID                  RO      0x414D_4201                     constant
+0x004                          BUILD_INFO          RO      build                           [6:0] collars, [11:8] slots, [15:12] groups, [23:16] FIFO depth, [26:24] link stages
+0x008                          CMD                 WO      0                               [3:0] command code
+0x00C                          STATUS              RO      see bits                        see `STATUS`_
+0x010                          INT_STATUS          W1C     0                               [5:0] interrupt bits, see `Interrupt`_
+0x014                          INT_ENABLE          RW      0                               [5:0] enables
+0x018                          ERR_STATUS          W1C     0                               [3:0] error bits, see `Commands and errors`_
+0x020                          TOGGLE_BUDGET       RWS     build (512 default)             [15:0] budget in data bits
+0x024                          HAMMER_COUNT        RWS     16                              [15:0] repeats of a hammer operation, 0 counts as 1
+0x028                          PAUSE_CYCLES        RWS     1024                            [23:0] length of a pause operation in cycles
+0x02C                          WALK_BASE           RWS     0                               [16:0] base address of walking elements
+0x030                          KEYON_CYCLES        RO      0                               cycles of the last key-on test
+0x034                          RUN_CYCLES          RO      0                               cycles of the last RUN
+0x100 + 8g                     GROUP_CFG           RWS     see text                        [0] enable, [7:4] program, [9:8] mode, [10] diagnostic
+0x104 + 8g                     GROUP_TIMEOUT       RWS     0                               timeout in cycles, 0 disables
+0x140 + 4g                     GROUP_STATUS        RO      0 / width                       [2:0] group state, [31:16] group width
+0x160 + 4g                     GROUP_CYCLES        RO      0                               cycles of the group's last run
+0x200 + 4c                     COLLAR_GROUP        RWS     default group                   [2:0] group of the collar
+0x300 + 4c                     COLLAR_STATUS       RO      0                               [0] done, [1] fail, last run
+0x400 + 8c                     SHAPE0              RO      shape                           [16:0] words, [31:24] data bits
+0x404 + 8c                     SHAPE1              RO      shape                           [0] port, [4:1] mux, [6:5] latency, [9:7] R, [12:10] C, [16:13] spare words, [18:17] BIRA, [21:19] default group
+0x800                          FIFO_STATUS         RO      0x100                           [7:0] count, [8] empty, [9] full
+0x804                          FIFO_OVERFLOW       RO      0                               dropped records, saturating at 0xFFFF_FFFF
+0x808                          FIFO_HEAD_INFO      RO      0                               [5:0] collar, [12:8] element, [18:16] operation, [31] valid
+0x80C                          FIFO_HEAD_ADDR      RO      0                               [16:0] logical address
+0x810 + 4k                     FIFO_HEAD_BITS      RO      0                               k = 0 to 4, fail bits 32k+31:32k
+0x824                          FIFO_HEAD_REPEAT    RO      0                               [15:0] first failing repeat
+0x830                          FIFO_POP            WO      0                               any write removes the head
+0xA00 + 8e                     PROG_DESC_LO        RW      0                               operations 7 to 0, see `Element descriptor`_
+0xA04 + 8e                     PROG_DESC_HI        RW      0                               order, mode, background, operation count
+0xC00 + 4k                     PROG_TABLE          RW      0                               k = 0 to 3: [5:0] first entry, [12:8] element count minus one
+0xD00 to 0xD0C                 ONLINE_*            RO      0                               reserved until online test is built, writes answered with ``pslverr``
+0x4000 + 0x100c + 4r           collar window       RO      0                               r = 0 to 63, see `Collar window`_
+=============================  ==================  ======  ==============================  ===================================================
+
+GROUP_CFG resets to enable 1 for ``g`` below the group count and 0 above it, program 0 (March C-),
+mode 2 (repaired) and diagnostic 0. A GROUP_CFG write with a mode other than 1 (raw) or 2 (repaired),
+or a program other than 0, 1, 2 or 8 to 11, is answered with ``pslverr``. A COLLAR_GROUP write with
+a group at or above the build's group count is answered with ``pslverr``.
+
+GROUP_STATUS bits 31:16 give the group's width, the sum of ``W + C`` over the collars assigned to
+the group by the last run: the active configuration after a RUN, and the default groups after reset
+and after a key-on test. The sum is formed over a few cycles after the start, and a read of
+GROUP_STATUS in that time waits for it.
+
+SHAPE1 encodes the port as 0 SP and 1 1R1W, and BIRA as 0 NONE, 1 ESP, 2 RM, 3 WORD.
+
+FIFO_HEAD_* show the oldest FIFO entry. When the FIFO is empty they read 0, including the valid
+bit. FIFO_HEAD_BITS bits above the collar's width read 0.
+
+STATUS
+~~~~~~
+
+===  ==================  ===============================================================
+Bit  Name                Meaning
+===  ==================  ===============================================================
+0    BUSY                A RUN or key-on test is pending or running.
+1    DONE                A RUN or key-on test has ended since reset. Cleared when the next one is accepted.
+2    PASS                Result of the last RUN or key-on test, meaningful with DONE.
+3    KEYON_ACTIVE        A key-on test is running (from its start to its end).
+4    KEYON_DONE          A key-on test has ended since reset (same as the ``keyon_done`` pin).
+5    KEYON_PASS          Result of the last key-on test (same as the ``keyon_pass`` pin).
+6    ONLINE_ACTIVE       Online test enabled. Always 0 in this release.
+9:8  FUSE_STATE          0 loading, 1 applied, 2 blank, 3 corrupt. In this release 0 for a few cycles after reset, then 2.
+10   FUSE_BUSY           Fuse load or programming in progress. In this release high only while FUSE_STATE is 0.
+===  ==================  ===============================================================
+
+A run passes when every group enabled in it ends in PASS. A run with no enabled group passes. A
+group that is skipped, times out, fails or is aborted makes the run fail.
+
+Interrupt
+~~~~~~~~~
+
+===  ==============  ===============================================================
+Bit  Name            Set by
+===  ==============  ===============================================================
+0    DONE            The end of every RUN and key-on test, aborted ones included.
+1    FAIL            The end of every RUN and key-on test that did not pass.
+2    TIMEOUT         Every group timeout.
+3    ONLINE_ERR      An online test error (not built, never set).
+4    FUSE_ERR        A fuse load that ends corrupt or a failed programming (not built, never set).
+5    OVERFLOW        Every dropped fail record.
+===  ==============  ===============================================================
+
+INT_STATUS bits are sticky until software writes 1 to them. When an event and a clearing write hit
+the same bit in the same cycle, the bit stays set. ``irq`` is a flop that holds the OR of
+``INT_STATUS & INT_ENABLE``, so it changes in the cycle after either register changes.
+
+Collar window
+~~~~~~~~~~~~~
+
+Collar ``c``'s window word ``r`` is read at ``0x4000 + 0x100 x c + 4 x r`` with wait states for the
+round trip over the link. The counters are cleared when the collar starts a program.
+
+===  ============  =============================================================================
+r    Name          Meaning
+===  ============  =============================================================================
+0    STATE         [0] busy, [1] done, [2] fail, [3] stalled, [5:4] mode (0 functional, 1 raw, 2 repaired, 3 online)
+1    FAIL_COUNT    Failing compared read operations since start (hammer reads count once).
+2    DROP_COUNT    Records dropped at the collar's local queue since start.
+3    OP_COUNT      Accesses issued since start, diagnostic reruns included.
+4    ELEM_COUNT    Elements finished with capture enabled since start.
+===  ============  =============================================================================
+
+Other words read 0. A window of a collar that the build does not have reads 0 without wait states.
+Writes to the window are answered with ``pslverr``.
+
+Commands and errors
+-------------------
+
+A write to CMD with bits 3:0 nonzero issues a command. A write of code 0, or one whose byte 0 is not
+strobed, does nothing and answers OKAY.
+
+====  ==============  =======================================================================
+Code  Command         Effect
+====  ==============  =======================================================================
+1     RUN             Copy every shadow into the active configuration and start a run.
+2     ABORT           Stop everything running. Accepted always, and with no effect when idle.
+3     KEYON           Start a key-on test (see `Key-on test`_).
+4     FIFO_CLEAR      Drop every FIFO entry and clear FIFO_OVERFLOW.
+5     REPAIR_APPLY    Not built: rejected.
+6     FUSE_PROGRAM    Not built: rejected.
+7     FUSE_LOAD       Not built: rejected.
+8     ONLINE_START    Not built: rejected.
+9     ONLINE_STOP     Not built: rejected.
+10+   undefined       Answered with ``pslverr``, sets ERR_ILLEGAL_WRITE.
+====  ==============  =======================================================================
+
+The command path is busy from the cycle a RUN or KEYON is accepted, and from the cycle a key-on
+test becomes pending after reset, until the cycle in which that run ends, inclusive. A command
+other than ABORT that arrives while the command path is busy is rejected. A rejected command has no
+effect, is answered with ``pslverr`` on the APB or with the error bit on the TAP, and sets
+ERR_APB_CMD_REJECTED or ERR_TAP_CMD_REJECTED after its source. The TAP and the APB share one
+command path, which takes one command per cycle. When commands from both masters arrive in the same
+cycle, the TAP's is taken and the APB's is rejected, whatever the two codes are.
+
+ERR_STATUS (W1C, sticky):
+
+===  =====================  ======================================================================
+Bit  Name                   Set by
+===  =====================  ======================================================================
+0    APB_CMD_REJECTED       An APB command rejected (busy, not built, or lost to a TAP command).
+1    TAP_CMD_REJECTED       A TAP command rejected (busy or not built).
+2    OVER_BUDGET            A group skipped because it is wider than the whole toggle budget.
+3    ILLEGAL_WRITE          Every other write answered with an error, from either master.
+===  =====================  ======================================================================
+
+TAP
+---
+
+The TAP follows IEEE 1149.1. The IR is 4 bits, captures ``0001`` and resets to IDCODE. Data
+registers shift LSB first.
+
+===========  ======  =====  ===================================================================
+Instruction  Code    Bits   Data register
+===========  ======  =====  ===================================================================
+IDCODE       0010    32     Captures the build's IDCODE (0x1A3B_1001).
+REG_ACCESS   1000    50     Register access into the core, see below.
+STATUS       1001    32     Captures a status snapshot. Update-DR does nothing.
+BYPASS       1111    1      Captures 0. Every unused code selects BYPASS too.
+===========  ======  =====  ===================================================================
+
+REG_ACCESS shifted in:
+
+=======  ======  ===================================================================
+Bits     Name    Meaning
+=======  ======  ===================================================================
+0        start   1 starts an access at Update-DR. 0 makes the scan a capture only.
+1        write   1 writes, 0 reads.
+17:2     addr    APB byte address.
+49:18    wdata   Write data. All four bytes are written.
+=======  ======  ===================================================================
+
+REG_ACCESS captured:
+
+=======  ========  ===================================================================
+Bits     Name      Meaning
+=======  ========  ===================================================================
+0        ready     A result is held and this capture returns it.
+1        error     The held access got an error response (``pslverr`` or a rejected command), or a start was rejected.
+2        rejected  A start arrived while an access was outstanding, since the last capture.
+3        lost      An access was dropped by a reset of either domain, since the last capture.
+17:4     zero
+49:18    rdata     Read data of the held result. 0 for a write or when ready is 0.
+=======  ========  ===================================================================
+
+STATUS captured: bits 15:0 are STATUS bits 15:0, bits 21:16 are INT_STATUS bits 5:0, bit 31 is 1
+when the core is out of reset, and the other bits are 0. The fields are a snapshot taken together
+in the core and no more than four TCK periods old at the capture.
+
+Register access protocol
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An access is outstanding from the Update-DR that started it until a capture reads its result with
+ready set.
+
+1. The host scans REG_ACCESS with start set. At Update-DR, if no access is outstanding, the TAP
+   raises a four-phase request into the core. The core performs the access once, on the same
+   register file as the APB, with all strobes set, and answers with the read data and the error
+   status.
+2. The host polls by scanning with start clear. A capture before the result is there shows ready
+   0 and leaves the access outstanding. The first capture after the result arrives shows ready 1
+   with error and rdata, and clears the held result.
+3. The scan whose capture returned the result may start the next access at its own Update-DR, so
+   a host reads a sequence of registers with one scan each once the core keeps pace.
+
+Reject and lost:
+
+* A start while an access is outstanding is rejected. The outstanding access is not affected, and
+  the next capture shows rejected and error.
+* A TAP reset (``trst_n`` low or Test-Logic-Reset) drops any outstanding access, including a result
+  that was held and not yet captured, and the first capture after the reset shows lost. A TAP reset
+  with no access outstanding leaves lost at 0. The record of an outstanding access lives in a flop
+  reset by the core reset only, which is why it survives the TAP reset. A start after the TAP reset
+  is accepted and performed once, even while the core is still finishing the handshake of the
+  dropped access.
+* When the core leaves reset with a request already raised, it acknowledges that request with a
+  lost status and does not perform it. The capture then shows ready 1, lost 1, error 0 and rdata 0.
+  The core acts only on a request that it sees rise after its own reset ended, so it never performs
+  an access twice and never performs one nobody issued. A request raised in the synchronizer window
+  around the core's reset release is either performed or reported lost, never both.
+* While the core is in reset the TAP side sees no answer, and captures show ready 0.
+
+A host that never starts while an access is outstanding never sees rejected, and its access
+succeeded exactly when the capture shows ready 1, error 0 and lost 0. Collar window
+reads through the TAP wait for the collar's answer like APB reads.
+
+Both masters on the register file
+---------------------------------
+
+Every access from either master is performed exactly once and is atomic. Accesses from the TAP and
+the APB are performed one after the other. When both arrive in the same cycle the order between
+them is free, and a model must accept either order. This covers a read by one master and a write
+by the other to the same register, two writes to the same register (either value may remain), a
+POP from each master (each removes one entry, the two masters get the two oldest entries in either
+order, and when one entry is left one POP removes it and the other is answered with an error), and
+a shadow write by one master next to a RUN by the other (the RUN latches the shadow either with or
+without that write). The one exception is two commands in one cycle, for which the TAP's is taken
+as stated above.
+
+Element descriptor
+------------------
+
+A program is 1 to 32 elements. An element carries its address order, address mode, a row-fast or
+column-fast flag, its data background and 1 to 8 operations, performed in order at each address.
+Each operation is a 4-bit field: kind in bits 3:1 and polarity in bit 0. The register image is two
+words per store entry.
+
+PROG_DESC_LO: operation ``k`` in bits ``4k+3:4k`` (operation 0 in bits 3:0).
+
+PROG_DESC_HI:
+
+=======  ==========  =====================================================================
+Bits     Field       Values
+=======  ==========  =====================================================================
+2:0      last_op     Number of operations minus one.
+6:4      amode       0 binary, 1 Gray, 2 complement, 3 LFSR, 4 walking.
+7        col_fast    0 row-fast (row steps first), 1 column-fast (mux select steps first).
+10:8     bg          0 solid, 1 checkerboard, 2 row stripe, 3 column stripe, 4 55/AA pairs.
+13:12    order       0 up, 1 down, 2 either (runs up).
+=======  ==========  =====================================================================
+
+Operation kinds:
+
+====  ============  ===================================================================
+Kind  Name          Action at one address
+====  ============  ===================================================================
+0     READ          Read and compare with the background, inverted when polarity is 1.
+1     WRITE         Write the background, inverted when polarity is 1.
+2     INV_WRITE     Write the complement of what the element's previous read at this address expected.
+3     HAMMER_READ   ``H`` reads in consecutive cycles, compared, one record at most.
+4     HAMMER_WRITE  ``H`` writes of the background (with polarity) in consecutive cycles.
+5     PAUSE         Wait PAUSE_CYCLES cycles. Only as operation 0, see below.
+====  ============  ===================================================================
+
+A PROG_DESC_LO write with kind 6 or 7 in any field, or a PROG_DESC_HI write with amode 5 to 7, bg 5
+to 7 or order 3, is answered with ``pslverr``. An element whose operation 0 is PAUSE is a pause
+element: it makes no access, waits PAUSE_CYCLES cycles, and its other fields are ignored. A PAUSE
+kind at operation 1 to 7 within ``last_op`` is a programming error, and the engine's behaviour for it
+is not specified.
+
+Programs 0 to 2 are built in. Programs 8 to 11 are user programs: PROG_TABLE ``k`` describes program
+``8 + k`` as entries ``base`` to ``base + count - 1`` of the store. A PROG_TABLE write with
+``base + count`` above 64 is answered with ``pslverr``. Store entries and table words reset to 0, so
+an unwritten user program is one element ``up (r0)`` at entry 0.
+
+Built-in programs (⇕ is order either, which runs up):
+
+=======  ===================  ================================================================
+Program  Name                 Elements
+=======  ===================  ================================================================
+0        March C- (10N)       ⇕(w0); ⇑(r0,w1); ⇑(r1,w0); ⇓(r0,w1); ⇓(r1,w0); ⇕(r0)
+1        March C+ (14N)       ⇕(w0); ⇑(r0,w1,r1); ⇑(r1,w0,r0); ⇓(r0,w1,r1); ⇓(r1,w0,r0); ⇕(r0)
+2        Checkerboard (4N)    ⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1), all with the checkerboard background
+=======  ===================  ================================================================
+
+The BIST reference document, in its section on common test algorithms, prints the 14N sequence under
+the March C- name as well as in its March C+ section. We take the 10N form for March C- and the 14N
+form for March C+. Every built-in element uses binary row-fast addressing, and March C- and C+ use
+the solid background.
+
+Their register images (LO, HI per element, in hex):
+
+=======  ================================================================================
+Program  Elements 0 to 5
+=======  ================================================================================
+0        (2, 2000) (30, 1) (21, 1) (30, 1001) (21, 1001) (0, 2000)
+1        (2, 2000) (130, 2) (21, 2) (130, 1002) (21, 1002) (0, 2000)
+2        (2, 2100) (0, 2100) (3, 2100) (1, 2100)
+=======  ================================================================================
+
+Operation semantics
+-------------------
+
+At each address of a non-pause element, the collar performs operations 0 to ``last_op`` in order,
+one access per cycle. A hammer operation takes ``H`` consecutive cycles, where ``H`` is HAMMER_COUNT
+with 0 counted as 1. There is no idle cycle inside an element, including between addresses. Between
+the last access of one element and the first access of the next, a collar spends at most 6 idle
+cycles.
+
+Data:
+
+* The background ``B(a)`` of address ``a`` is a ``W + C``-bit word (see `Data backgrounds`_).
+* READ and HAMMER_READ expect ``B(a)``, inverted when the polarity is 1. WRITE and HAMMER_WRITE write
+  the same value.
+* INV_WRITE writes the complement of the value expected by the element's latest READ or HAMMER_READ
+  at the same address. With no earlier read in the element it writes the complement of ``B(a)``. Its
+  own polarity bit is ignored.
+* In raw mode all ``W + C`` bits are written and compared. In repaired mode the test sees ``W`` bits:
+  the spare IOs are not written and the compare ignores them.
+* A compared read fails when any compared bit differs. The failing IO vector is read data XOR
+  expected data over the compared bits. A hammer read ORs the vectors of its repeats and notes the
+  first failing repeat, counting from 0.
+
+Pause: a pause element waits exactly PAUSE_CYCLES cycles with no access (0 counts as 1). The idle
+time between the last access before it and the first access after it is PAUSE_CYCLES plus 0 to 12
+cycles.
+
+Address orders and modes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The address mode and ``col_fast`` give the up sequence ``s(0)`` to ``s(N-1)``, which visits every
+address below ``N`` exactly once with no idle cycle. Up runs it from ``s(0)``, down runs the exact
+reverse, and either runs up. Let ``rows = N / mux`` (spare rows included in raw mode) and
+``n = clog2(N)``. The logical address is ``{row, mux select}`` with the mux select in the low bits,
+and ``col_fast`` chooses which field steps first through the map ``M``:
+
+* ``col_fast`` 0 (row-fast, the built-in programs' setting): ``M(k) = (k mod rows) x mux + k / rows``.
+  The row steps first, so consecutive accesses move down one column and change row every time.
+* ``col_fast`` 1 (column-fast): ``M(k) = k``. The mux select steps first, so a row is finished
+  before the next.
+
+With ``mux`` 1 both maps are the identity. The modes:
+
+* Binary: ``s(i) = M(i)``.
+* Gray: for ``i = 0, 1, ..., 2^n - 1`` the code ``g = i XOR (i >> 1)`` is kept when ``g < N``, and
+  the kept codes in that order are the addresses, so ``s`` is the sequence of kept codes. Gray
+  ignores ``col_fast``, because mapping the codes would break their one-bit steps. Codes at or above
+  ``N`` are skipped without an idle cycle.
+* Complement: ``k(2j) = j`` and ``k(2j+1) = N - 1 - j`` for ``j < N / 2``, then ``(N - 1) / 2`` last
+  when ``N`` is odd, and ``s(i) = M(k(i))``.
+* LFSR and walking: see `Features not built yet`_. Until they are built, both run as binary.
+
+Data backgrounds
+~~~~~~~~~~~~~~~~
+
+For bit ``i`` of address ``a``, with physical row ``r`` and mux select ``m``, the physical column is
+``col = i x mux + m``. The physical row of a main word is the scrambled row, and that of a spare-row
+word is ``depth / mux + (a - depth) / mux``, counted after the main rows.
+
+=============  ======================================================================
+Background     Bit ``i`` of ``B(a)``
+=============  ======================================================================
+solid          0
+checkerboard   ``r[0] XOR col[0]``
+row stripe     ``r[0]``
+column stripe  ``col[0]``
+55/AA pairs    ``NOT i[0]`` (0x55) when ``a`` is at an even position ``p``, ``i[0]`` (0xAA) when odd
+=============  ======================================================================
+
+For 55/AA, ``p`` is the position of ``a`` in the element's up sequence, ``s(p) = a``, whatever the
+element's order. Consecutive accesses to different addresses therefore always carry complementary
+data, in up and down order alike, which is what write-recovery and read-recovery faults need. An
+element that reads what another element wrote with this background must use the same address mode
+and ``col_fast``.
+
+Runs and the scheduler
+----------------------
+
+A RUN takes the active configuration. It holds each group's enable, program, mode (raw or
+repaired), diagnostic flag and timeout, each collar's group and the toggle budget, and HAMMER_COUNT,
+PAUSE_CYCLES and WALK_BASE, which apply to every group of the run. When the run starts:
+
+* every enabled group goes to PENDING and every disabled group to IDLE, GROUP_CYCLES and
+  COLLAR_STATUS are cleared, and the group widths are summed for the run.
+* once the widths are known, a pending group with no collars goes back to IDLE, and a pending group
+  wider than the whole budget goes to SKIPPED and sets ERR_OVER_BUDGET.
+
+Scheduling rules:
+
+* First fit: in each cycle with a free sequencer slot, the scheduler starts the lowest-numbered
+  PENDING group whose width fits in the unused budget, skipping wider groups. At most one group
+  starts per cycle, in the lowest-numbered free slot.
+* Budget: the widths of the RUNNING groups never sum to more than the budget. A group's width and
+  slot return when its last collar has ended, and another group can start in the next cycle.
+* A group is RUNNING from its start until every collar of it has ended its program, then PASS if
+  none of its compared reads failed and FAIL otherwise.
+* Timeout: a group with a nonzero timeout ``T`` counts the cycles in which it is RUNNING and none of
+  its collars is stalled in diagnostic mode (stall and suppressed rerun, see below). When the count
+  reaches ``T``, INT_TIMEOUT is set and the group's collars are aborted, and the group ends in
+  TIMEOUT once they have stopped. Other groups continue.
+* Abort: an ABORT moves every PENDING group to ABORTED at once and every RUNNING group to ABORTED
+  when its collars have stopped. Each collar finishes the operation in progress (every repeat of a
+  hammer), cuts a pause short, lets its reads in flight resolve and ends. The run ends within
+  ``H + 64`` cycles of the ABORT.
+* The run ends in the cycle no group is PENDING or RUNNING: DONE and PASS update, INT_DONE is set,
+  and INT_FAIL when it did not pass.
+* GROUP_CYCLES is the number of cycles a group spent RUNNING. RUN_CYCLES is the number of cycles
+  BUSY was high for the last RUN.
+
+Collars of one group run independently: each collar runs the whole program back to back on its own
+address range and never waits for a deeper collar of its group. The group joins only at its end.
+Records produced by a collar keep their order (see `Fail records and the failure FIFO`_).
+
+Key-on test
+~~~~~~~~~~~
+
+A key-on test starts when ``keyon_req`` is high in the first cycle after reset in which the fuse
+load has ended, or on an accepted KEYON. From a high strap at reset to the end of the key-on test
+every functional port is not ready, because the test overwrites memory contents.
+
+It ignores the shadows and the active configuration: every collar is in its default group, every
+group of the build is enabled with March C-, repaired mode and production mode, no timeout, and the
+budget is the build's reset budget (512 in the default build). It is then scheduled like a run.
+KEYON_ACTIVE is high from the start cycle to the end cycle, and KEYON_CYCLES is the number of cycles
+it was high. The end sets KEYON_DONE, KEYON_PASS and the pins, and DONE, PASS and INT_DONE (and
+INT_FAIL) as for a run. An ABORT ends a key-on test with KEYON_DONE 1 and KEYON_PASS 0.
+
+Cycle-count target: the reference model computes the key-on length from the same schedule. Each
+collar takes ``10 x depth`` access cycles for March C- plus at most 6 cycles per element boundary,
+a group lasts as long as its longest collar plus its start and end overhead, and groups are placed by
+first fit in the budget. The measured KEYON_CYCLES must be within 2% of the model's figure.
+
+Fail records and the failure FIFO
+---------------------------------
+
+Each failing compared read operation yields one record:
+
+==============  ======  ====================================================================
+Field           Width   Meaning
+==============  ======  ====================================================================
+collar          6       Collar number.
+elem            5       Element index in the program, from 0.
+op              3       Operation index in the element.
+addr            17      Logical address, in the raw space in raw mode.
+first_repeat    16      First failing repeat of a hammer read, 0 otherwise.
+fail_bits       148     Failing IO vector, bit ``i`` is IO ``i``. Bits at and above the compared width are 0.
+==============  ======  ====================================================================
+
+Records of one collar reach the FIFO in the order of its read operations. Records of different
+collars are merged round-robin, one per cycle, and their order relative to each other is free.
+The end of a run does not wait for records still on their way. Every record of a run enters the
+FIFO or is counted as dropped within 1,024 cycles after DONE, provided the FIFO has room.
+
+The FIFO is read without side effects through FIFO_HEAD_* from either master. A write to FIFO_POP
+removes the head. A POP and an arriving record in the same cycle both take effect. When the FIFO is
+full at the start of a cycle, whether a POP in that cycle makes room for a record arriving in the
+same cycle is free, but every record is either stored or counted, never both and never neither.
+
+Production mode (GROUP_CFG diagnostic 0) never stalls. A record that finds its collar's local
+queue full, or that reaches a full FIFO, is dropped. Each drop increments FIFO_OVERFLOW and sets
+INT_OVERFLOW. The test and the fail status of the collar go on unchanged.
+
+Diagnostic mode (GROUP_CFG diagnostic 1) never drops a record and never repeats one:
+
+* A collar starts the operations of an address only when its local queue has a free entry for each
+  compared read of that address plus every read still in flight. Otherwise it stops at the address
+  boundary, and its window STATE shows stalled. All operations of an address are therefore always
+  performed back to back.
+* When the FIFO is full, records from diagnostic collars wait, while records from production collars
+  of other groups are still taken and dropped.
+* When room returns, the collar reruns its program at speed from element 0 with capture suppressed.
+  Suppressed reads are not compared and make no record. When it reaches the first operation that it
+  had not performed before the stall, capture turns on again and the run continues.
+* The records of a run with stalls are the records of the same run without stalls, in the same
+  order, for any fault whose effect depends only on the sequence of accesses. The overflow count
+  does not change.
+
+A lone replay of the access before the stall would not do. Take a dynamic fault in which a write
+fails only right after a particular access, such as a write of the opposite data to the
+neighbouring address. When the collar stops after that write and replays it alone on resume, the
+replay is not preceded by the same access, so it succeeds and repairs the cell, and the read of
+that cell in the next element passes. The fault is hidden, and whether it is found would depend on
+how fast the host pops. The rerun from element 0 rebuilds the
+memory state and the access history at speed, so the accesses around the stop point are the same as
+in a run that never stalls.
+
+FIFO_CLEAR is rejected while the command path is busy. It removes every entry and clears
+FIFO_OVERFLOW. Records that trail the last run (see above) can still arrive after it.
+
+After an ABORT or a timeout, the records of each affected collar are a prefix of the records that the
+same run would produce without it.
+
+Hub-to-collar link
+------------------
+
+Each collar has a command link from the hub and a response link back, each ``LINK_STAGES`` register
+stages deep (BUILD_INFO bits 26:24). The fail stream has its own valid and ready with a two-entry
+skid buffer per stage, so no record is lost on the link. Visible consequences:
+
+* The hub sends a collar a program as element descriptors, one ahead of the element it runs. The
+  collar holds the current and the next descriptor. The hub holds one credit after start and every
+  freed descriptor register returns one, so descriptors never overrun the collar.
+* Start, abort and the mode reach every collar of a group after the same link delay. The element
+  turnaround, the abort bound and the window wait states above include the link stages.
+* On a diagnostic rerun the collar discards its descriptors and signals the hub, which resends the
+  program from element 0 to that collar alone.
+* Collar window reads go out and back over the links, one at a time.
+
+Where requests meet
+-------------------
+
+==============================================================  ===========================================================
+Case                                                            Outcome
+==============================================================  ===========================================================
+TAP and APB access in one cycle                                 Both performed, one after the other, order free.
+TAP and APB commands in one cycle                               TAP's taken, APB's rejected.
+Command while busy                                              Rejected, except ABORT.
+Command in the cycle a run ends                                 Rejected (busy includes the end cycle).
+POP from both masters in one cycle                              Two oldest entries removed in either order, or one removed and an error for the other.
+POP and arriving record in one cycle                            Both take effect.
+FIFO_CLEAR and arriving record in one cycle                     Record cleared or kept (free), never counted as dropped.
+Record arriving at a FIFO full at the start of the cycle        Production: stored if a POP makes room in that cycle, else dropped and counted (free). Diagnostic: waits.
+Event and W1C clear of the same INT_STATUS or ERR_STATUS bit    Bit stays set.
+Shadow write during a run                                       Shadow changes, running test does not.
+RUN and shadow write in one cycle (two masters)                 RUN latches the shadow with or without the write (order free).
+TAP start while an access is outstanding                        Rejected, outstanding access unaffected.
+TAP reset during an access                                      Access performed at most once, result lost, lost bit set.
+Core reset during a TAP access                                  Request raised before the release is reported lost, not performed.
+Functional request while the collar is in test mode             Not accepted until the test has ended.
+Functional read just before the collar enters test mode         Completes normally, before any test access.
+1R1W functional read and write of one word in one cycle         Read returns the old value.
+SP functional read and write in one cycle                       Not allowed (assertion), undefined.
+Two groups wanting the same slot or budget                      Lowest-numbered pending group that fits first, one start per cycle.
+Timeout and normal end of a group in one cycle                  Normal end wins (PASS or FAIL).
+ABORT and normal end of a run in one cycle                      Normal end wins, the ABORT finds the block idle.
+ABORT during a diagnostic stall                                 Collar ends without a rerun, its queued records still reach the FIFO.
+Functional access and online test on one collar                 See `Online transparent test`_ (not built).
+==============================================================  ===========================================================
+
+Features not built yet
+----------------------
+
+The rules below specify later work. The fields, codes and registers that reach them exist now, and
+their current behaviour is stated with each item.
+
+LFSR and walking addressing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Elements with amode LFSR or walking run as binary now. The intended sequences:
+
+* LFSR: a Fibonacci register of width ``n`` (6 to 17, since ``N`` is at least 64) shifts left,
+  taking in the XOR of the tap bits below. The up sequence is address 0, then the states from seed 1 in order, keeping those below
+  ``N``, until all ``2^n - 1`` nonzero states have passed. Down is the exact reverse. Out-of-range
+  states are skipped without an idle cycle, and ``M`` is not applied.
+* Walking: for ``j = 1`` to ``n`` the pair ``(b, b + 2^(j-1))`` with ``b`` = WALK_BASE, kept when both
+  addresses are below ``N``. Down is the exact reverse. ``M`` is not applied. Walking is the one mode
+  that does not visit every address once: it visits the base once per pair and each partner once.
+  Each visit runs the element's operations, and for 55/AA the base takes the even positions and every
+  partner an odd one.
+
+LFSR taps (bit positions counted from 1, and the mask of the bits XORed):
+
+=====  ==================  ==========
+Width  Taps                Mask
+=====  ==================  ==========
+6      6, 5                0x30
+7      7, 6                0x60
+8      8, 6, 5, 4          0xB8
+9      9, 5                0x110
+10     10, 7               0x240
+11     11, 9               0x500
+12     12, 6, 4, 1         0x829
+13     13, 4, 3, 1         0x100D
+14     14, 5, 3, 1         0x2015
+15     15, 14              0x6000
+16     16, 15, 13, 4       0xD008
+17     17, 14              0x12000
+=====  ==================  ==========
+
+Each of these registers runs through all ``2^n - 1`` nonzero states.
+
+Online transparent test
+~~~~~~~~~~~~~~~~~~~~~~~
+
+ONLINE_START and ONLINE_STOP are rejected, the ONLINE_* registers read 0 and answer writes with an
+error, and STATUS bit 6 and INT_ONLINE_ERR stay 0. The intended behaviour:
+
+* Registers: ONLINE_CTRL holds the rate in bits 15:0 (idle cycles between word tests) and the
+  steal threshold in bits 23:16. ONLINE_MASK_LO and ONLINE_MASK_HI enable collars 0 to 31 and 32
+  to 63. ONLINE_STATUS shows active in bit 0, error in bit 1, the first failing collar in bits 7:2
+  and the completed passes in bits 31:16. ONLINE_START and ONLINE_STOP start
+  and stop it. A RUN or KEYON is rejected while online test is enabled.
+* Each enabled collar walks its logical words in binary order. For one word it reads the word into
+  the save register, writes its inverse, reads and compares against the inverse that was actually
+  written, and restores the save register. It also compares a predicted and an observed MISR at the
+  end of each pass.
+* The word is held from the cycle its first read reaches the macro through the cycle its restore
+  write reaches the macro. The inverse write and the restore take their data from the save register
+  in the cycle they reach the macro.
+* A functional write to the held word anywhere in the window, the cycle of the first read, the
+  cycles that read is in flight and the restore cycle included, is merged into the save register in
+  order with its byte enables and does not reach the macro. A write in the restore cycle is merged
+  into the restore data.
+* A functional read of the held word returns what a plain macro would return in that cycle: the
+  original value with every earlier functional write applied and no later one, with the macro's
+  latency, also in the restore cycle.
+* The engine uses idle cycles first. After waiting the steal threshold it takes the port, but a
+  functional access presented in cycle ``t`` is accepted no later than cycle ``t + 2``.
+* 1R1W arbitration. The engine takes one port at a time. A functional read and write of the same
+  address presented in one cycle are accepted together, in the same cycle. A read and a write of the
+  same address presented in consecutive cycles are accepted in presented order, never the later one
+  first. Steals are counted over both ports jointly: once an access waits because of a steal, no
+  further steal is made on either port until every waiting functional access is accepted. Each wait
+  stays within two cycles. Accesses to different addresses may be accepted in either order.
+* ONLINE_STOP lets the held word finish its restore before the collar is released. A core reset during a held window can leave that one word inverted, because the
+  functional logic is reset by the same ``rst_n``.
+
+Redundancy analysis
+~~~~~~~~~~~~~~~~~~~
+
+Nothing is analysed yet, and no repair is ever applied. The intended rules:
+
+* The fault table keeps, for each tracked row, its physical row and its failing IO vector over
+  ``W + C`` IOs, a fail count per row and a distinct-row count per IO. Overflow means not repairable.
+* A fault in a main row that lies in a spare IO stays an ordinary cell fault in the table. It does
+  not by itself mark the spare IO unusable, so one bad main row does not disable every spare column.
+* Must-repair, counted over main IOs and main rows: a row with more faulty IOs than spare columns
+  reserves a spare row, and an IO with more faulty rows than spare rows reserves a spare column.
+  Reservation is by count. Spares are bound to lines after the program ends.
+* Usability is decided during allocation. A spare IO is usable when it has no fault in any row that
+  is not replaced. A spare row is usable when its faults lie only in replaced IOs. The cell where a
+  used spare row meets a used spare column must be good.
+* The check that decides a claim: after the mapping, no functional cell (main row or spare row
+  standing in for it, and the IO or spare IO standing in for it) reaches a faulty cell. A result that
+  fails this check, or a table overflow, is reported not repairable. ESP and RM must repair at least
+  97% of the maps that an exhaustive allocator finds repairable and never claim a map it rejects.
+* WORD gives each distinct failing word one of 8 CAM entries.
+
+Repair steering, chain and fuses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Steering passes functional and test traffic straight through, FUSE_STATE reads blank, and the
+REPAIR_APPLY, FUSE_PROGRAM and FUSE_LOAD commands are rejected. The intended rules:
+
+* Steering order on an access: the word CAM, then the spare row compare on the physical row, then
+  the IO shift for spare columns. A replaced IO still receives write data, and its read value is
+  ignored.
+* Every collar's repair register is one segment of a serial chain in collar order. An apply copies
+  every segment into the active repair state in the same cycle.
+* The fuse image is a header, one record per used spare in chain order and a CRC-32 (IEEE 802.3,
+  reflected, initial value and final XOR 0xFFFF_FFFF) over the image. The header's valid word is
+  programmed last. Programming a non-blank image area is an error.
+* Power-up load: read the header, expand records into the chain with zeros for unused spares, check
+  the record count against the build's spares, strictly increasing chain order and the CRC, then apply.
+  A CRC mismatch or a bad record applies nothing, reports corrupt and sets INT_FUSE_ERR. A blank
+  array loads nothing and reports blank. The default build's load ends within 4,096 cycles.
+* Functional ports stay not ready until the load ends, whatever its outcome. A core reset during a
+  load clears all repair state, and the load starts again.
+* A repaired address never reaches a failed row, column or word.

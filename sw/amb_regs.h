@@ -1,0 +1,296 @@
+#ifndef AMB_REGS_H
+#define AMB_REGS_H
+
+#include <stdint.h>
+
+/* Byte offsets from the APB base. Every register is 32 bits wide. */
+#define AMB_REG_ID                 0x0000u
+#define AMB_REG_BUILD_INFO         0x0004u
+#define AMB_REG_CMD                0x0008u
+#define AMB_REG_STATUS             0x000Cu
+#define AMB_REG_INT_STATUS         0x0010u
+#define AMB_REG_INT_ENABLE         0x0014u
+#define AMB_REG_ERR_STATUS         0x0018u
+#define AMB_REG_TOGGLE_BUDGET      0x0020u
+#define AMB_REG_HAMMER_COUNT       0x0024u
+#define AMB_REG_PAUSE_CYCLES       0x0028u
+#define AMB_REG_WALK_BASE          0x002Cu
+#define AMB_REG_KEYON_CYCLES       0x0030u
+#define AMB_REG_RUN_CYCLES         0x0034u
+#define AMB_REG_GROUP_CFG(g)       (0x0100u + 8u * (unsigned)(g))
+#define AMB_REG_GROUP_TIMEOUT(g)   (0x0104u + 8u * (unsigned)(g))
+#define AMB_REG_GROUP_STATUS(g)    (0x0140u + 4u * (unsigned)(g))
+#define AMB_REG_GROUP_CYCLES(g)    (0x0160u + 4u * (unsigned)(g))
+#define AMB_REG_COLLAR_GROUP(c)    (0x0200u + 4u * (unsigned)(c))
+#define AMB_REG_COLLAR_STATUS(c)   (0x0300u + 4u * (unsigned)(c))
+#define AMB_REG_SHAPE0(c)          (0x0400u + 8u * (unsigned)(c))
+#define AMB_REG_SHAPE1(c)          (0x0404u + 8u * (unsigned)(c))
+#define AMB_REG_FIFO_STATUS        0x0800u
+#define AMB_REG_FIFO_OVERFLOW      0x0804u
+#define AMB_REG_FIFO_HEAD_INFO     0x0808u
+#define AMB_REG_FIFO_HEAD_ADDR     0x080Cu
+#define AMB_REG_FIFO_HEAD_BITS(k)  (0x0810u + 4u * (unsigned)(k))
+#define AMB_REG_FIFO_HEAD_REPEAT   0x0824u
+#define AMB_REG_FIFO_POP           0x0830u
+#define AMB_REG_PROG_DESC_LO(e)    (0x0A00u + 8u * (unsigned)(e))
+#define AMB_REG_PROG_DESC_HI(e)    (0x0A04u + 8u * (unsigned)(e))
+#define AMB_REG_PROG_TABLE(k)      (0x0C00u + 4u * (unsigned)(k))
+#define AMB_REG_ONLINE_CTRL        0x0D00u
+#define AMB_REG_ONLINE_MASK_LO     0x0D04u
+#define AMB_REG_ONLINE_MASK_HI     0x0D08u
+#define AMB_REG_ONLINE_STATUS      0x0D0Cu
+#define AMB_REG_COLLAR_WINDOW(c, r) (0x4000u + 0x100u * (unsigned)(c) + 4u * (unsigned)(r))
+
+/* Limits */
+#define AMB_MAX_COLLARS            64u
+#define AMB_MAX_GROUPS             8u
+#define AMB_MAX_SLOTS              8u
+#define AMB_PROG_ELEMS             32u
+#define AMB_ELEM_OPS               8u
+#define AMB_STORE_ELEMS            64u
+#define AMB_USER_PROGS             4u
+#define AMB_FIFO_HEAD_BITS_WORDS   5u
+#define AMB_ID_VALUE               0x414D4201u
+
+/* Field helpers */
+#define AMB_FIELD_GET(value, pos, width) (((uint32_t)(value) >> (pos)) & ((1u << (width)) - 1u))
+#define AMB_FIELD_PUT(field, pos, width) (((uint32_t)(field) & ((1u << (width)) - 1u)) << (pos))
+
+/* BUILD_INFO */
+#define AMB_BUILD_INFO_COLLARS_POS      0u
+#define AMB_BUILD_INFO_COLLARS_W        7u
+#define AMB_BUILD_INFO_SLOTS_POS        8u
+#define AMB_BUILD_INFO_SLOTS_W          4u
+#define AMB_BUILD_INFO_GROUPS_POS       12u
+#define AMB_BUILD_INFO_GROUPS_W         4u
+#define AMB_BUILD_INFO_FIFO_DEPTH_POS   16u
+#define AMB_BUILD_INFO_FIFO_DEPTH_W     8u
+#define AMB_BUILD_INFO_LINK_STAGES_POS  24u
+#define AMB_BUILD_INFO_LINK_STAGES_W    3u
+
+/* CMD codes, bits 3:0 */
+#define AMB_CMD_NONE               0u
+#define AMB_CMD_RUN                1u
+#define AMB_CMD_ABORT              2u
+#define AMB_CMD_KEYON              3u
+#define AMB_CMD_FIFO_CLEAR         4u
+#define AMB_CMD_REPAIR_APPLY       5u
+#define AMB_CMD_FUSE_PROGRAM       6u
+#define AMB_CMD_FUSE_LOAD          7u
+#define AMB_CMD_ONLINE_START       8u
+#define AMB_CMD_ONLINE_STOP        9u
+
+/* STATUS */
+#define AMB_ST_BUSY                (1u << 0)
+#define AMB_ST_DONE                (1u << 1)
+#define AMB_ST_PASS                (1u << 2)
+#define AMB_ST_KEYON_ACTIVE        (1u << 3)
+#define AMB_ST_KEYON_DONE          (1u << 4)
+#define AMB_ST_KEYON_PASS          (1u << 5)
+#define AMB_ST_ONLINE_ACTIVE       (1u << 6)
+#define AMB_ST_FUSE_STATE_POS      8u
+#define AMB_ST_FUSE_STATE_W        2u
+#define AMB_ST_FUSE_BUSY           (1u << 10)
+
+#define AMB_FUSE_LOADING           0u
+#define AMB_FUSE_APPLIED           1u
+#define AMB_FUSE_BLANK             2u
+#define AMB_FUSE_CORRUPT           3u
+
+/* INT_STATUS and INT_ENABLE */
+#define AMB_INT_DONE               (1u << 0)
+#define AMB_INT_FAIL               (1u << 1)
+#define AMB_INT_TIMEOUT            (1u << 2)
+#define AMB_INT_ONLINE_ERR         (1u << 3)
+#define AMB_INT_FUSE_ERR           (1u << 4)
+#define AMB_INT_OVERFLOW           (1u << 5)
+#define AMB_INT_ALL                0x3Fu
+
+/* ERR_STATUS */
+#define AMB_ERR_APB_CMD_REJECTED   (1u << 0)
+#define AMB_ERR_TAP_CMD_REJECTED   (1u << 1)
+#define AMB_ERR_OVER_BUDGET        (1u << 2)
+#define AMB_ERR_ILLEGAL_WRITE      (1u << 3)
+#define AMB_ERR_ALL                0xFu
+
+/* Run parameters */
+#define AMB_TOGGLE_BUDGET_W        16u
+#define AMB_HAMMER_COUNT_W         16u
+#define AMB_PAUSE_CYCLES_W         24u
+#define AMB_WALK_BASE_W            17u
+
+/* GROUP_CFG */
+#define AMB_GROUP_CFG_ENABLE       (1u << 0)
+#define AMB_GROUP_CFG_PROG_POS     4u
+#define AMB_GROUP_CFG_PROG_W       4u
+#define AMB_GROUP_CFG_MODE_POS     8u
+#define AMB_GROUP_CFG_MODE_W       2u
+#define AMB_GROUP_CFG_DIAG         (1u << 10)
+
+/* Test modes (GROUP_CFG mode and collar window STATE mode) */
+#define AMB_MODE_FUNC              0u
+#define AMB_MODE_RAW               1u
+#define AMB_MODE_REPAIRED          2u
+#define AMB_MODE_ONLINE            3u
+
+/* Program identifiers */
+#define AMB_PROG_MARCH_CM          0u
+#define AMB_PROG_MARCH_CP          1u
+#define AMB_PROG_CHECKER           2u
+#define AMB_PROG_USER0             8u
+#define AMB_PROG_USER(k)           (8u + (unsigned)(k))
+
+/* GROUP_STATUS */
+#define AMB_GROUP_STATUS_STATE_POS 0u
+#define AMB_GROUP_STATUS_STATE_W   3u
+#define AMB_GROUP_STATUS_WIDTH_POS 16u
+#define AMB_GROUP_STATUS_WIDTH_W   16u
+
+#define AMB_GSTATE_IDLE            0u
+#define AMB_GSTATE_PENDING         1u
+#define AMB_GSTATE_RUNNING         2u
+#define AMB_GSTATE_PASS            3u
+#define AMB_GSTATE_FAIL            4u
+#define AMB_GSTATE_TIMEOUT         5u
+#define AMB_GSTATE_SKIPPED         6u
+#define AMB_GSTATE_ABORTED         7u
+
+/* COLLAR_GROUP and COLLAR_STATUS */
+#define AMB_COLLAR_GROUP_W         3u
+#define AMB_COLLAR_STATUS_DONE     (1u << 0)
+#define AMB_COLLAR_STATUS_FAIL     (1u << 1)
+
+/* SHAPE0 */
+#define AMB_SHAPE0_WORDS_POS       0u
+#define AMB_SHAPE0_WORDS_W         17u
+#define AMB_SHAPE0_DATA_BITS_POS   24u
+#define AMB_SHAPE0_DATA_BITS_W     8u
+
+/* SHAPE1 */
+#define AMB_SHAPE1_PORT_1R1W       (1u << 0)
+#define AMB_SHAPE1_MUX_POS         1u
+#define AMB_SHAPE1_MUX_W           4u
+#define AMB_SHAPE1_READ_LAT_POS    5u
+#define AMB_SHAPE1_READ_LAT_W      2u
+#define AMB_SHAPE1_SPARE_ROWS_POS  7u
+#define AMB_SHAPE1_SPARE_ROWS_W    3u
+#define AMB_SHAPE1_SPARE_COLS_POS  10u
+#define AMB_SHAPE1_SPARE_COLS_W    3u
+#define AMB_SHAPE1_SPARE_WORDS_POS 13u
+#define AMB_SHAPE1_SPARE_WORDS_W   4u
+#define AMB_SHAPE1_BIRA_POS        17u
+#define AMB_SHAPE1_BIRA_W          2u
+#define AMB_SHAPE1_GROUP_POS       19u
+#define AMB_SHAPE1_GROUP_W         3u
+
+#define AMB_BIRA_NONE              0u
+#define AMB_BIRA_ESP               1u
+#define AMB_BIRA_RM                2u
+#define AMB_BIRA_WORD              3u
+
+/* FIFO_STATUS */
+#define AMB_FIFO_STATUS_COUNT_POS  0u
+#define AMB_FIFO_STATUS_COUNT_W    8u
+#define AMB_FIFO_STATUS_EMPTY      (1u << 8)
+#define AMB_FIFO_STATUS_FULL       (1u << 9)
+
+/* FIFO_HEAD_INFO */
+#define AMB_FIFO_INFO_COLLAR_POS   0u
+#define AMB_FIFO_INFO_COLLAR_W     6u
+#define AMB_FIFO_INFO_ELEM_POS     8u
+#define AMB_FIFO_INFO_ELEM_W       5u
+#define AMB_FIFO_INFO_OP_POS       16u
+#define AMB_FIFO_INFO_OP_W         3u
+#define AMB_FIFO_INFO_VALID        (1u << 31)
+
+/* FIFO_HEAD_ADDR and FIFO_HEAD_REPEAT */
+#define AMB_FIFO_ADDR_W            17u
+#define AMB_FIFO_REPEAT_W          16u
+
+/* PROG_DESC_LO: operation k in bits 4k+3:4k, kind in 4k+3:4k+1, polarity in 4k */
+#define AMB_DESC_OP_POS(k)         (4u * (unsigned)(k))
+#define AMB_DESC_OP(kind, pol)     ((((uint32_t)(kind) & 7u) << 1) | ((uint32_t)(pol) & 1u))
+
+#define AMB_OP_READ                0u
+#define AMB_OP_WRITE               1u
+#define AMB_OP_INV_WRITE           2u
+#define AMB_OP_HAMMER_READ         3u
+#define AMB_OP_HAMMER_WRITE        4u
+#define AMB_OP_PAUSE               5u
+
+/* PROG_DESC_HI */
+#define AMB_DESC_HI_LAST_OP_POS    0u
+#define AMB_DESC_HI_LAST_OP_W      3u
+#define AMB_DESC_HI_AMODE_POS      4u
+#define AMB_DESC_HI_AMODE_W        3u
+#define AMB_DESC_HI_COL_FAST       (1u << 7)
+#define AMB_DESC_HI_BG_POS         8u
+#define AMB_DESC_HI_BG_W           3u
+#define AMB_DESC_HI_ORDER_POS      12u
+#define AMB_DESC_HI_ORDER_W        2u
+
+#define AMB_ORDER_UP               0u
+#define AMB_ORDER_DOWN             1u
+#define AMB_ORDER_EITHER           2u
+
+#define AMB_AMODE_BINARY           0u
+#define AMB_AMODE_GRAY             1u
+#define AMB_AMODE_COMPLEMENT       2u
+#define AMB_AMODE_LFSR             3u
+#define AMB_AMODE_WALKING          4u
+
+#define AMB_BG_SOLID               0u
+#define AMB_BG_CHECKER             1u
+#define AMB_BG_ROW_STRIPE          2u
+#define AMB_BG_COL_STRIPE          3u
+#define AMB_BG_PAIR_55AA           4u
+
+#define AMB_DESC_HI(last_op, amode, col_fast, bg, order)                   \
+  (AMB_FIELD_PUT((last_op), AMB_DESC_HI_LAST_OP_POS, AMB_DESC_HI_LAST_OP_W) | \
+   AMB_FIELD_PUT((amode), AMB_DESC_HI_AMODE_POS, AMB_DESC_HI_AMODE_W) |       \
+   ((col_fast) ? AMB_DESC_HI_COL_FAST : 0u) |                                \
+   AMB_FIELD_PUT((bg), AMB_DESC_HI_BG_POS, AMB_DESC_HI_BG_W) |                \
+   AMB_FIELD_PUT((order), AMB_DESC_HI_ORDER_POS, AMB_DESC_HI_ORDER_W))
+
+/* PROG_TABLE */
+#define AMB_PROG_TABLE_BASE_POS    0u
+#define AMB_PROG_TABLE_BASE_W      6u
+#define AMB_PROG_TABLE_LAST_POS    8u
+#define AMB_PROG_TABLE_LAST_W      5u
+
+/* Collar window words */
+#define AMB_COLLAR_STATE           0u
+#define AMB_COLLAR_FAIL_COUNT      1u
+#define AMB_COLLAR_DROP_COUNT      2u
+#define AMB_COLLAR_OP_COUNT        3u
+#define AMB_COLLAR_ELEM_COUNT      4u
+
+#define AMB_COLLAR_STATE_BUSY      (1u << 0)
+#define AMB_COLLAR_STATE_DONE      (1u << 1)
+#define AMB_COLLAR_STATE_FAIL      (1u << 2)
+#define AMB_COLLAR_STATE_STALLED   (1u << 3)
+#define AMB_COLLAR_STATE_MODE_POS  4u
+#define AMB_COLLAR_STATE_MODE_W    2u
+
+/* TAP instructions and data registers */
+#define AMB_IR_W                   4u
+#define AMB_IR_IDCODE              0x2u
+#define AMB_IR_REG_ACCESS          0x8u
+#define AMB_IR_STATUS              0x9u
+#define AMB_IR_BYPASS              0xFu
+#define AMB_TAP_ACCESS_W           50u
+#define AMB_TAP_STATUS_W           32u
+
+#define AMB_TAP_IN_START           (1ull << 0)
+#define AMB_TAP_IN_WRITE           (1ull << 1)
+#define AMB_TAP_IN_ADDR_POS        2u
+#define AMB_TAP_IN_WDATA_POS       18u
+#define AMB_TAP_OUT_READY          (1ull << 0)
+#define AMB_TAP_OUT_ERROR          (1ull << 1)
+#define AMB_TAP_OUT_REJECTED       (1ull << 2)
+#define AMB_TAP_OUT_LOST           (1ull << 3)
+#define AMB_TAP_OUT_RDATA_POS      18u
+#define AMB_TAP_STATUS_INT_POS     16u
+#define AMB_TAP_STATUS_CORE_UP     (1u << 31)
+
+#endif

@@ -1,0 +1,6 @@
+../common/amb_sync.sv
+../common/amb_rst_sync.sv
+amb_tap.sv
+amb_tap_bridge.sv
+amb_status.sv
+amb_apb_regs.sv

@@ -1,0 +1,1362 @@
+// Unit testbench of the TAP, the TCK-to-core bridge and the APB register file.
+`timescale 1ps / 1ps
+
+module tb_access
+  import amb_pkg::*;
+#(
+    parameter int unsigned BUILD = 0
+);
+
+  localparam amb_cfg_t CFG = amb_build(BUILD);
+  localparam int unsigned NumCollars = int'(CFG.num_collars);
+  localparam int unsigned NumGroups = int'(CFG.num_groups);
+  localparam time ClkHalf = 1111;  // 450 MHz
+  localparam time TckHalf = 10000;  // 50 MHz
+  localparam logic [31:0] IdValue = 32'h414D_4201;
+
+  // Register offsets and fields from the register map
+  localparam logic [15:0] RegGroupCfg1 = REG_GROUP_CFG + 16'd8;
+  localparam logic [15:0] RegUnmapped = 16'h001C;
+
+  // Capture bits of the register access data register
+  localparam int unsigned CapReady = 0;
+  localparam int unsigned CapError = 1;
+  localparam int unsigned CapRejected = 2;
+  localparam int unsigned CapLost = 3;
+
+  // DUT PINS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic tck = 1'b0;
+  logic trst_n = 1'b0;
+  logic tms = 1'b1;
+  logic tdi = 1'b0;
+  logic tdo;
+  logic tdo_en;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // Internal links
+  logic tap_reset;
+  logic access_capture;
+  logic access_update;
+  logic [TAP_ACCESS_W-1:0] access_shift;
+  logic [TAP_ACCESS_W-1:0] access_capture_value;
+  logic [TAP_STATUS_W-1:0] status_capture_value;
+  logic [TAP_STATUS_W-1:0] status_word;
+  logic tap_req;
+  logic tap_write;
+  logic [15:0] tap_addr;
+  logic [31:0] tap_wdata;
+  logic tap_done;
+  logic [31:0] tap_rdata;
+  logic tap_error;
+
+  // Scheduler, FIFO and collar side
+  amb_run_cfg_t run_cfg;
+  logic cmd_run;
+  logic cmd_abort;
+  logic cmd_keyon;
+  logic [USER_PROGS-1:0][STORE_IDX_W-1:0] prog_base;
+  logic [USER_PROGS-1:0][ELEM_IDX_W-1:0] prog_last;
+  logic prog_wr_en;
+  logic [STORE_IDX_W-1:0] prog_wr_idx;
+  logic prog_wr_hi;
+  logic [31:0] prog_wr_data;
+  logic [STORE_IDX_W-1:0] prog_rd_idx;
+  logic [31:0] prog_rd_lo;
+  logic [31:0] prog_rd_hi;
+  logic sched_busy;
+  amb_gstate_e [MAX_GROUPS-1:0] group_state;
+  logic [MAX_GROUPS-1:0][31:0] group_cycles;
+  logic run_done;
+  logic run_pass;
+  logic [MAX_COLLARS-1:0] collar_done;
+  logic [MAX_COLLARS-1:0] collar_fail;
+  logic keyon_active = 1'b0;
+  logic keyon_done = 1'b0;
+  logic keyon_pass = 1'b0;
+  logic [31:0] run_cycles;
+  logic [31:0] keyon_cycles = 32'h0000_4321;
+  logic evt_timeout = 1'b0;
+  logic evt_over_budget = 1'b0;
+  amb_fail_t fifo_head;
+  logic fifo_head_valid;
+  logic [7:0] fifo_count;
+  logic [31:0] fifo_overflow = 32'd3;
+  logic evt_overflow = 1'b0;
+  logic fifo_pop;
+  logic fifo_clear;
+  logic coll_rd_req;
+  logic [COLLAR_ID_W-1:0] coll_rd_collar;
+  logic [5:0] coll_rd_addr;
+  logic coll_rd_ack;
+  logic [31:0] coll_rd_data;
+  amb_fuse_state_e fuse_state = FUSE_BLANK;
+  logic fuse_busy = 1'b0;
+  logic online_active = 1'b0;
+  logic online_err = 1'b0;
+
+  int errors = 0;
+  int checks = 0;
+
+  // CLOCK
+  always #(ClkHalf) clk = ~clk;
+
+  // DUT
+  amb_tap #(
+      .IDCODE(CFG.idcode)
+  ) u_tap (
+      .tck                 (tck),
+      .trst_n              (trst_n),
+      .tms                 (tms),
+      .tdi                 (tdi),
+      .tdo                 (tdo),
+      .tdo_en              (tdo_en),
+      .tap_reset           (tap_reset),
+      .access_capture      (access_capture),
+      .access_update       (access_update),
+      .access_shift        (access_shift),
+      .access_capture_value(access_capture_value),
+      .status_capture_value(status_capture_value)
+  );
+
+  amb_tap_bridge u_bridge (
+      .tck                 (tck),
+      .trst_n              (trst_n),
+      .tap_reset           (tap_reset),
+      .access_capture      (access_capture),
+      .access_update       (access_update),
+      .access_shift        (access_shift),
+      .access_capture_value(access_capture_value),
+      .status_capture_value(status_capture_value),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tap_req             (tap_req),
+      .tap_write           (tap_write),
+      .tap_addr            (tap_addr),
+      .tap_wdata           (tap_wdata),
+      .tap_done            (tap_done),
+      .tap_rdata           (tap_rdata),
+      .tap_error           (tap_error),
+      .status_word         (status_word)
+  );
+
+  amb_apb_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .tap_req        (tap_req),
+      .tap_write      (tap_write),
+      .tap_addr       (tap_addr),
+      .tap_wdata      (tap_wdata),
+      .tap_done       (tap_done),
+      .tap_rdata      (tap_rdata),
+      .tap_error      (tap_error),
+      .status_word    (status_word),
+      .run_cfg        (run_cfg),
+      .cmd_run        (cmd_run),
+      .cmd_abort      (cmd_abort),
+      .cmd_keyon      (cmd_keyon),
+      .prog_base      (prog_base),
+      .prog_last      (prog_last),
+      .prog_wr_en     (prog_wr_en),
+      .prog_wr_idx    (prog_wr_idx),
+      .prog_wr_hi     (prog_wr_hi),
+      .prog_wr_data   (prog_wr_data),
+      .prog_rd_idx    (prog_rd_idx),
+      .prog_rd_lo     (prog_rd_lo),
+      .prog_rd_hi     (prog_rd_hi),
+      .sched_busy     (sched_busy),
+      .group_state    (group_state),
+      .group_cycles   (group_cycles),
+      .run_done       (run_done),
+      .run_pass       (run_pass),
+      .collar_done    (collar_done),
+      .collar_fail    (collar_fail),
+      .keyon_active   (keyon_active),
+      .keyon_done     (keyon_done),
+      .keyon_pass     (keyon_pass),
+      .run_cycles     (run_cycles),
+      .keyon_cycles   (keyon_cycles),
+      .evt_timeout    (evt_timeout),
+      .evt_over_budget(evt_over_budget),
+      .fifo_head      (fifo_head),
+      .fifo_head_valid(fifo_head_valid),
+      .fifo_count     (fifo_count),
+      .fifo_overflow  (fifo_overflow),
+      .evt_overflow   (evt_overflow),
+      .fifo_pop       (fifo_pop),
+      .fifo_clear     (fifo_clear),
+      .coll_rd_req    (coll_rd_req),
+      .coll_rd_collar (coll_rd_collar),
+      .coll_rd_addr   (coll_rd_addr),
+      .coll_rd_ack    (coll_rd_ack),
+      .coll_rd_data   (coll_rd_data),
+      .fuse_state     (fuse_state),
+      .fuse_busy      (fuse_busy),
+      .online_active  (online_active),
+      .online_err     (online_err)
+  );
+
+  // SCHEDULER STUB
+  int run_length = 40;
+  logic stub_pass = 1'b1;
+  int busy_left;
+  int runs_seen = 0;
+  int aborts_seen = 0;
+  int keyons_seen = 0;
+  amb_run_cfg_t cfg_at_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_busy <= 1'b0;
+      run_done   <= 1'b0;
+      run_pass   <= 1'b0;
+      busy_left  <= 0;
+      run_cycles <= '0;
+    end else begin
+      run_done <= 1'b0;
+      if (cmd_run || cmd_keyon) begin
+        if (cmd_run) begin
+          runs_seen++;
+          cfg_at_run = run_cfg;
+        end
+        if (cmd_keyon) keyons_seen++;
+        sched_busy <= 1'b1;
+        busy_left  <= run_length;
+      end else if (cmd_abort) begin
+        aborts_seen++;
+        if (sched_busy) begin
+          sched_busy <= 1'b0;
+          run_done   <= 1'b1;
+          run_pass   <= 1'b0;
+        end
+      end else if (sched_busy) begin
+        run_cycles <= run_cycles + 1;
+        if (busy_left == 0) begin
+          sched_busy <= 1'b0;
+          run_done   <= 1'b1;
+          run_pass   <= stub_pass;
+        end else begin
+          busy_left <= busy_left - 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < int'(MAX_GROUPS); g++) begin
+      group_state[g]  = (g % 2 == 0) ? GSTATE_PASS : GSTATE_FAIL;
+      group_cycles[g] = 32'h100 + 32'(g);
+    end
+    for (int c = 0; c < int'(MAX_COLLARS); c++) begin
+      collar_done[c] = 1'b1;
+      collar_fail[c] = c % 3 == 1;
+    end
+  end
+
+  // PROGRAM STORE STUB
+  logic [STORE_ELEMS-1:0][31:0] store_lo;
+  logic [STORE_ELEMS-1:0][31:0] store_hi;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < int'(STORE_ELEMS); e++) begin
+        store_lo[e] <= 32'hA000_0000 | 32'(e);
+        store_hi[e] <= 32'h0000_0100 | 32'(e);
+      end
+    end else if (prog_wr_en) begin
+      if (prog_wr_hi) store_hi[prog_wr_idx] <= prog_wr_data;
+      else store_lo[prog_wr_idx] <= prog_wr_data;
+    end
+  end
+
+  assign prog_rd_lo = store_lo[prog_rd_idx];
+  assign prog_rd_hi = store_hi[prog_rd_idx];
+
+  // FAILURE FIFO STUB
+  amb_fail_t fifo_queue[$];
+  int pops_seen = 0;
+  int clears_seen = 0;
+
+  always @(posedge clk) begin
+    if (fifo_pop) begin
+      pops_seen++;
+      if (fifo_queue.size() > 0) void'(fifo_queue.pop_front());
+    end
+    if (fifo_clear) begin
+      clears_seen++;
+      fifo_queue.delete();
+    end
+  end
+
+  always_comb begin
+    fifo_head_valid = fifo_queue.size() > 0;
+    fifo_head = fifo_head_valid ? fifo_queue[0] : make_record(9);
+    fifo_count = 8'(fifo_queue.size());
+  end
+
+  // COLLAR WINDOW STUB
+  int collar_delay = 12;
+  int collar_requests = 0;
+  int collar_wait;
+  logic collar_busy;
+  logic [COLLAR_ID_W-1:0] collar_id;
+  logic [5:0] collar_reg;
+
+  function automatic logic [31:0] collar_value(input int collar, input int index);
+    return 32'hC000_005A | (32'(collar) << 16) | (32'(index) << 8);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collar_busy <= 1'b0;
+      coll_rd_ack <= 1'b0;
+      coll_rd_data <= '0;
+      collar_wait <= 0;
+      collar_id <= '0;
+      collar_reg <= '0;
+    end else begin
+      coll_rd_ack <= 1'b0;
+      if (coll_rd_req) begin
+        collar_requests++;
+        collar_busy <= 1'b1;
+        collar_wait <= collar_delay;
+        collar_id   <= coll_rd_collar;
+        collar_reg  <= coll_rd_addr;
+      end else if (collar_busy) begin
+        if (collar_wait == 0) begin
+          collar_busy  <= 1'b0;
+          coll_rd_ack  <= 1'b1;
+          coll_rd_data <= collar_value(int'(collar_id), int'(collar_reg));
+        end else begin
+          collar_wait <= collar_wait - 1;
+        end
+      end
+    end
+  end
+
+  // CHECKING
+  task automatic check(input logic condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("%0t ERROR %s", $time, what);
+    end
+  endtask
+
+  task automatic check_value(input logic [31:0] seen, input logic [31:0] expected,
+                             input string what);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $display("%0t ERROR %s: seen %h expected %h", $time, what, seen, expected);
+    end
+  endtask
+
+  // APB MASTER
+  int last_waits;
+
+  task automatic apb_transfer(input logic write, input logic [15:0] addr, input logic [31:0] data,
+                              input logic [3:0] strobe, output logic [31:0] rdata,
+                              output logic error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strobe : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    last_waits = 0;
+    while (!pready) begin
+      @(negedge clk);
+      last_waits++;
+      if (last_waits > 2000) begin
+        $display("%0t ERROR APB transfer to %h never completed", $time, addr);
+        errors++;
+        break;
+      end
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic expect_error = 1'b0, input logic [3:0] strobe = 4'hF);
+    logic [31:0] rdata;
+    logic error;
+    apb_transfer(1'b1, addr, data, strobe, rdata, error);
+    check(error == expect_error, $sformatf("APB write %h PSLVERR %0b", addr, error));
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] rdata,
+                          input logic expect_error = 1'b0);
+    logic error;
+    apb_transfer(1'b0, addr, '0, 4'h0, rdata, error);
+    check(error == expect_error, $sformatf("APB read %h PSLVERR %0b", addr, error));
+  endtask
+
+  task automatic apb_expect(input logic [15:0] addr, input logic [31:0] expected,
+                            input string what);
+    logic [31:0] rdata;
+    apb_read(addr, rdata);
+    check_value(rdata, expected, what);
+  endtask
+
+  // TAP MASTER
+  logic tdo_enabled;
+  int   tdo_enable_errors = 0;
+
+  // TDO is sampled just before the rising edge, as a tester does.
+  task automatic tap_step(input logic tms_value, input logic tdi_value, output logic tdo_value);
+    tms = tms_value;
+    tdi = tdi_value;
+    #(TckHalf);
+    tdo_value = tdo;
+    tdo_enabled = tdo_en;
+    tck = 1'b1;
+    #(TckHalf);
+    tck = 1'b0;
+  endtask
+
+  task automatic tap_idle(input int steps);
+    logic unused;
+    for (int i = 0; i < steps; i++) tap_step(1'b0, 1'b0, unused);
+  endtask
+
+  task automatic tap_logic_reset();
+    logic unused;
+    for (int i = 0; i < 5; i++) tap_step(1'b1, 1'b0, unused);
+    tap_step(1'b0, 1'b0, unused);
+  endtask
+
+  task automatic tap_shift_ir(input logic [IR_W-1:0] value, output logic [IR_W-1:0] captured);
+    logic bit_out;
+    tap_step(1'b1, 1'b0, bit_out);
+    tap_step(1'b1, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    for (int i = 0; i < int'(IR_W); i++) begin
+      tap_step(i == int'(IR_W) - 1, value[i], bit_out);
+      captured[i] = bit_out;
+    end
+    tap_step(1'b1, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+  endtask
+
+  task automatic tap_shift_dr(input int length, input logic [63:0] value,
+                              output logic [63:0] captured);
+    logic bit_out;
+    captured = '0;
+    tap_step(1'b1, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    for (int i = 0; i < length; i++) begin
+      tap_step(i == length - 1, value[i], bit_out);
+      captured[i] = bit_out;
+      if (!tdo_enabled) tdo_enable_errors++;
+    end
+    tap_step(1'b1, 1'b0, bit_out);
+    if (tdo_enabled) tdo_enable_errors++;
+    tap_step(1'b0, 1'b0, bit_out);
+  endtask
+
+  task automatic tap_select(input logic [IR_W-1:0] instruction);
+    logic [IR_W-1:0] captured;
+    tap_shift_ir(instruction, captured);
+    check_value(32'(captured), 32'(4'b0001), "IR capture value");
+  endtask
+
+  function automatic logic [63:0] access_word(input logic start, input logic write,
+                                              input logic [15:0] addr, input logic [31:0] data);
+    return 64'({data, addr, write, start});
+  endfunction
+
+  task automatic tap_scan(input logic start, input logic write, input logic [15:0] addr,
+                          input logic [31:0] data, output logic [63:0] captured);
+    tap_shift_dr(TAP_ACCESS_W, access_word(start, write, addr, data), captured);
+  endtask
+
+  task automatic tap_poll(output logic [63:0] captured);
+    tap_scan(1'b0, 1'b0, '0, '0, captured);
+  endtask
+
+  // Issue one access and poll until ready; returns the capture that showed ready
+  task automatic tap_access(input logic write, input logic [15:0] addr, input logic [31:0] data,
+                            output logic [63:0] captured, output int polls);
+    tap_scan(1'b1, write, addr, data, captured);
+    polls = 0;
+    do begin
+      tap_poll(captured);
+      polls++;
+    end while (!captured[CapReady] && polls < 200);
+    check(captured[CapReady] == 1'b1, $sformatf("TAP access %h reached ready", addr));
+  endtask
+
+  task automatic tap_read_expect(input logic [15:0] addr, input logic [31:0] expected,
+                                 input string what);
+    logic [63:0] captured;
+    int polls;
+    tap_access(1'b0, addr, '0, captured, polls);
+    check(captured[CapError] == 1'b0, {what, ": no error"});
+    check(captured[CapLost] == 1'b0, {what, ": not lost"});
+    check_value(captured[49:18], expected, what);
+  endtask
+
+  task automatic tap_write_expect(input logic [15:0] addr, input logic [31:0] data,
+                                  input logic expect_error, input string what);
+    logic [63:0] captured;
+    int polls;
+    tap_access(1'b1, addr, data, captured, polls);
+    check(captured[CapError] == expect_error, {what, ": error bit"});
+    check(captured[CapLost] == 1'b0, {what, ": not lost"});
+  endtask
+
+  // EXPECTED VALUES FROM THE REGISTER MAP
+  function automatic amb_run_cfg_t expected_reset_cfg();
+    amb_run_cfg_t r;
+    r = '0;
+    for (int g = 0; g < int'(MAX_GROUPS); g++) begin
+      r.group[g].enable = g < int'(NumGroups);
+      r.group[g].prog   = 4'd0;
+      r.group[g].mode   = MODE_REPAIRED;
+    end
+    for (int c = 0; c < int'(NumCollars); c++) r.collar_group[c] = CFG.shape[c].group;
+    r.toggle_budget = CFG.toggle_budget;
+    r.param.hammer_count = 16'd16;
+    r.param.pause_cycles = 24'd1024;
+    return r;
+  endfunction
+
+  function automatic logic [31:0] expected_shape0(input int c);
+    return {CFG.shape[c].data_bits, 7'd0, CFG.shape[c].words};
+  endfunction
+
+  function automatic logic [31:0] expected_shape1(input int c);
+    logic [31:0] v;
+    v = '0;
+    v[0] = CFG.shape[c].port;
+    v[4:1] = CFG.shape[c].mux;
+    v[6:5] = CFG.shape[c].read_lat;
+    v[9:7] = CFG.shape[c].spare_rows;
+    v[12:10] = CFG.shape[c].spare_cols;
+    v[16:13] = CFG.shape[c].spare_words;
+    v[18:17] = CFG.shape[c].bira;
+    v[21:19] = CFG.shape[c].group;
+    return v;
+  endfunction
+
+  function automatic logic [15:0] expected_width(input int g, input logic use_cfg,
+                                                 input amb_run_cfg_t cfg);
+    int sum;
+    sum = 0;
+    for (int c = 0; c < int'(NumCollars); c++) begin
+      if ((use_cfg ? int'(cfg.collar_group[c]) : int'(CFG.shape[c].group)) == g)
+        sum += int'(CFG.shape[c].data_bits) + int'(CFG.shape[c].spare_cols);
+    end
+    return 16'(sum);
+  endfunction
+
+  function automatic amb_fail_t make_record(input int n);
+    amb_fail_t r;
+    r = '0;
+    r.collar = COLLAR_ID_W'(n + 1);
+    r.elem = ELEM_IDX_W'(n + 3);
+    r.op = OP_IDX_W'(n + 2);
+    r.addr = MAX_RAW_ADDR_W'(17'h1_0000 + n * 5);
+    r.first_repeat = HAMMER_W'(n + 7);
+    r.fail_bits = {20'h8_0001, 32'hDEAD_0000 + 32'(n), 32'h1234_5678, 32'h0F0F_0F0F, 32'h8000_0001};
+    return r;
+  endfunction
+
+  // TESTS
+  int polls;
+  int count_before;
+
+  task automatic wait_clk(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic core_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    fifo_queue.delete();
+    wait_clk(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic test_reset_and_first_access();
+    logic [31:0] rdata;
+    logic error;
+    $display("-- reset, PREADY in reset and an access in the first cycle after reset");
+    wait_clk(3);
+    psel   = 1'b1;
+    paddr  = REG_ID;
+    pwrite = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      @(negedge clk);
+      check(!pready, "PREADY low while rst_n is low");
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(!pready, "PREADY low while the synchronized reset is active");
+    last_waits = 1;
+    while (!pready && last_waits < 20) begin
+      @(negedge clk);
+      last_waits++;
+    end
+    check(pready && !pslverr, "access pending over reset release completes");
+    check_value(prdata, IdValue, "ID read across reset release");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    trst_n = 1'b1;
+    tap_logic_reset();
+    apb_transfer(1'b0, REG_ID, '0, 4'h0, rdata, error);
+    check(last_waits == 1, $sformatf("one wait state on a register read, seen %0d", last_waits));
+  endtask
+
+  task automatic test_reset_values();
+    amb_run_cfg_t reset_cfg;
+    logic [31:0] expected;
+    $display("-- reset values");
+    reset_cfg = expected_reset_cfg();
+    check(run_cfg == reset_cfg, "active run configuration at reset");
+    apb_expect(REG_ID, IdValue, "ID");
+    expected = {
+      5'd0, CFG.link_stages, CFG.fifo_depth, CFG.num_groups, CFG.num_slots, 1'b0, CFG.num_collars
+    };
+    apb_expect(REG_BUILD_INFO, expected, "BUILD_INFO");
+    apb_expect(REG_CMD, 32'd0, "CMD reads 0");
+    apb_expect(REG_STATUS, 32'(FUSE_BLANK) << ST_FUSE_STATE, "STATUS");
+    apb_expect(REG_INT_STATUS, 32'd0, "INT_STATUS");
+    apb_expect(REG_INT_ENABLE, 32'd0, "INT_ENABLE");
+    apb_expect(REG_ERR_STATUS, 32'd0, "ERR_STATUS");
+    apb_expect(REG_TOGGLE_BUDGET, 32'(CFG.toggle_budget), "TOGGLE_BUDGET");
+    apb_expect(REG_HAMMER_COUNT, 32'd16, "HAMMER_COUNT");
+    apb_expect(REG_PAUSE_CYCLES, 32'd1024, "PAUSE_CYCLES");
+    apb_expect(REG_WALK_BASE, 32'd0, "WALK_BASE");
+    apb_expect(REG_KEYON_CYCLES, 32'h4321, "KEYON_CYCLES");
+    for (int g = 0; g < int'(MAX_GROUPS); g++) begin
+      expected = (g < int'(NumGroups)) ? 32'h0000_0201 : 32'd0;
+      apb_expect(REG_GROUP_CFG + 16'(8 * g), expected, $sformatf("GROUP_CFG %0d", g));
+      apb_expect(REG_GROUP_TIMEOUT + 16'(8 * g), 32'd0, $sformatf("GROUP_TIMEOUT %0d", g));
+      expected = (g < int'(NumGroups)) ? {expected_width(g, 1'b0, reset_cfg), 13'd0,
+                                          3'((g % 2 == 0) ? GSTATE_PASS : GSTATE_FAIL)} : 32'd0;
+      apb_expect(REG_GROUP_STATUS + 16'(4 * g), expected, $sformatf("GROUP_STATUS %0d", g));
+    end
+    for (int c = 0; c < int'(MAX_COLLARS); c++) begin
+      if (c < int'(NumCollars) || c == int'(NumCollars)) begin
+        expected = (c < int'(NumCollars)) ? 32'(CFG.shape[c].group) : 32'd0;
+        apb_expect(REG_COLLAR_GROUP + 16'(4 * c), expected, $sformatf("COLLAR_GROUP %0d", c));
+        expected = (c < int'(NumCollars)) ? {30'd0, c % 3 == 1, 1'b1} : 32'd0;
+        apb_expect(REG_COLLAR_STATUS + 16'(4 * c), expected, $sformatf("COLLAR_STATUS %0d", c));
+        expected = (c < int'(NumCollars)) ? expected_shape0(c) : 32'd0;
+        apb_expect(REG_SHAPE0 + 16'(8 * c), expected, $sformatf("SHAPE0 %0d", c));
+        expected = (c < int'(NumCollars)) ? expected_shape1(c) : 32'd0;
+        apb_expect(REG_SHAPE1 + 16'(8 * c), expected, $sformatf("SHAPE1 %0d", c));
+      end
+    end
+    apb_expect(REG_FIFO_STATUS, 32'h100, "FIFO_STATUS empty");
+    apb_expect(REG_FIFO_OVERFLOW, 32'd3, "FIFO_OVERFLOW");
+    apb_expect(REG_FIFO_HEAD_INFO, 32'd0, "FIFO_HEAD_INFO empty");
+    apb_expect(REG_FIFO_HEAD_ADDR, 32'd0, "FIFO_HEAD_ADDR empty");
+    apb_expect(REG_FIFO_HEAD_REPEAT, 32'd0, "FIFO_HEAD_REPEAT empty");
+    apb_expect(REG_FIFO_HEAD_BITS, 32'd0, "FIFO_HEAD_BITS empty");
+    apb_expect(REG_PROG_TABLE + 16'd4, 32'd0, "PROG_TABLE 1");
+    apb_expect(REG_ONLINE_CTRL, 32'd0, "ONLINE_CTRL reads 0");
+  endtask
+
+  task automatic test_shadows();
+    amb_run_cfg_t expected_cfg;
+    logic [31:0] expected;
+    $display("-- shadowed configuration and RUN");
+    expected_cfg = expected_reset_cfg();
+    apb_write(REG_TOGGLE_BUDGET, 32'h0000_0123);
+    apb_write(REG_HAMMER_COUNT, 32'h0000_0007);
+    apb_write(REG_PAUSE_CYCLES, 32'h00AB_CDEF);
+    apb_write(REG_WALK_BASE, 32'h0001_FFFF);
+    apb_write(REG_GROUP_TIMEOUT, 32'd1000);
+    apb_write(REG_GROUP_CFG, 32'h0000_0581);
+    apb_write(REG_COLLAR_GROUP, 32'(NumGroups - 1));
+    apb_expect(REG_TOGGLE_BUDGET, 32'h123, "TOGGLE_BUDGET shadow");
+    apb_expect(REG_HAMMER_COUNT, 32'h7, "HAMMER_COUNT shadow");
+    apb_expect(REG_PAUSE_CYCLES, 32'hAB_CDEF, "PAUSE_CYCLES shadow");
+    apb_expect(REG_WALK_BASE, 32'h1_FFFF, "WALK_BASE shadow");
+    apb_expect(REG_GROUP_TIMEOUT, 32'd1000, "GROUP_TIMEOUT shadow");
+    apb_expect(REG_GROUP_CFG, 32'h581, "GROUP_CFG shadow");
+    apb_expect(REG_COLLAR_GROUP, 32'(NumGroups - 1), "COLLAR_GROUP shadow");
+    check(run_cfg == expected_cfg, "shadow writes leave the active copy alone");
+
+    expected_cfg.toggle_budget = 16'h123;
+    expected_cfg.param.hammer_count = 16'd7;
+    expected_cfg.param.pause_cycles = 24'hAB_CDEF;
+    expected_cfg.param.walk_base = 17'h1_FFFF;
+    expected_cfg.group[0].timeout = 32'd1000;
+    expected_cfg.group[0].enable = 1'b1;
+    expected_cfg.group[0].prog = PROG_USER0;
+    expected_cfg.group[0].mode = MODE_RAW;
+    expected_cfg.group[0].diag = 1'b1;
+    expected_cfg.collar_group[0] = GROUP_ID_W'(NumGroups - 1);
+    count_before = runs_seen;
+    apb_write(REG_CMD, 32'(CMD_RUN));
+    wait_clk(2);
+    check(runs_seen == count_before + 1, "RUN reaches the scheduler once");
+    check(cfg_at_run == expected_cfg, "RUN latches every shadow in the cycle of the command");
+
+    apb_write(REG_HAMMER_COUNT, 32'd9);
+    apb_expect(REG_HAMMER_COUNT, 32'd9, "shadow written while busy");
+    check(run_cfg.param.hammer_count == 16'd7, "write while busy leaves the running copy");
+    for (int g = 0; g < int'(NumGroups); g++) begin
+      expected = {
+        expected_width(g, 1'b1, expected_cfg), 13'd0, 3'((g % 2 == 0) ? GSTATE_PASS : GSTATE_FAIL)
+      };
+      apb_expect(REG_GROUP_STATUS + 16'(4 * g), expected, $sformatf("GROUP_STATUS %0d after RUN", g
+                 ));
+    end
+    wait (!sched_busy);
+    wait_clk(4);
+
+    // A key-on test shows the widths of the default groups
+    count_before = keyons_seen;
+    apb_write(REG_CMD, 32'(CMD_KEYON));
+    wait_clk(2);
+    check(keyons_seen == count_before + 1, "KEYON reaches the scheduler");
+    for (int g = 0; g < int'(NumGroups); g++) begin
+      expected = {
+        expected_width(g, 1'b0, expected_cfg), 13'd0, 3'((g % 2 == 0) ? GSTATE_PASS : GSTATE_FAIL)
+      };
+      apb_expect(REG_GROUP_STATUS + 16'(4 * g), expected, $sformatf(
+                 "GROUP_STATUS %0d after KEYON", g));
+    end
+    check(run_cfg.param.hammer_count == 16'd7, "KEYON leaves the active copy");
+    wait (!sched_busy);
+    wait_clk(4);
+  endtask
+
+  task automatic test_strobes();
+    $display("-- byte strobes");
+    apb_write(REG_TOGGLE_BUDGET, 32'h0000_0123);
+    apb_write(REG_TOGGLE_BUDGET, 32'hFFFF_FFFF, 1'b0, 4'b0001);
+    apb_expect(REG_TOGGLE_BUDGET, 32'h01FF, "strobe byte 0");
+    apb_write(REG_TOGGLE_BUDGET, 32'h0000_AB00, 1'b0, 4'b0010);
+    apb_expect(REG_TOGGLE_BUDGET, 32'hABFF, "strobe byte 1");
+    apb_write(REG_TOGGLE_BUDGET, 32'h0000_0000, 1'b0, 4'b0000);
+    apb_expect(REG_TOGGLE_BUDGET, 32'hABFF, "no strobe writes nothing");
+    apb_write(REG_PAUSE_CYCLES, 32'h0055_0000, 1'b0, 4'b0100);
+    apb_expect(REG_PAUSE_CYCLES, 32'h55_CDEF, "strobe byte 2");
+    apb_write(REG_PROG_DESC_LO + 16'd40, 32'h1234_5678, 1'b0, 4'b1001);
+    check_value(store_lo[5], 32'h1200_0078 | (32'hA000_0005 & 32'h00FF_FF00), "store merge");
+    apb_expect(REG_PROG_DESC_LO + 16'd40, 32'h1200_0078 | (32'hA000_0005 & 32'h00FF_FF00),
+               "PROG_DESC_LO partial write");
+    apb_write(REG_PROG_DESC_HI + 16'd40, 32'h0000_3011);
+    apb_expect(REG_PROG_DESC_HI + 16'd40, 32'h3011, "PROG_DESC_HI");
+    check_value(store_hi[5], 32'h3011, "store written");
+    apb_write(REG_PROG_TABLE + 16'd8, 32'h0000_0A05);
+    apb_expect(REG_PROG_TABLE + 16'd8, 32'h0A05, "PROG_TABLE 2");
+    check(prog_base[2] == 6'd5 && prog_last[2] == 5'd10, "PROG_TABLE drives the scheduler table");
+  endtask
+
+  task automatic test_errors();
+    logic [31:0] value;
+    $display("-- PSLVERR cases");
+    apb_read(RegUnmapped, value, 1'b1);
+    check_value(value, 32'd0, "unmapped read data");
+    apb_expect(REG_ERR_STATUS, 32'd0, "unmapped read sets no error bit");
+    apb_read(REG_FIFO_HEAD_REPEAT + 16'd4, value, 1'b1);
+    apb_read(REG_PROG_TABLE + 16'd16, value, 1'b1);
+    apb_read(REG_ONLINE_CTRL + 16'd16, value, 1'b1);
+    apb_read(REG_GROUP_CYCLES + 16'd32, value, 1'b1);
+    apb_read(16'h8000, value, 1'b1);
+    apb_write(RegUnmapped, 32'h1, 1'b1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "unmapped write");
+    apb_write(REG_ERR_STATUS, 32'hF);
+    apb_write(REG_ID, 32'h1, 1'b1);
+    apb_write(REG_STATUS, 32'h1, 1'b1);
+    apb_write(REG_SHAPE0, 32'h1, 1'b1);
+    apb_write(REG_FIFO_HEAD_INFO, 32'h1, 1'b1);
+    apb_write(REG_COLLAR_WINDOW, 32'h1, 1'b1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "write to read-only registers");
+    apb_write(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE);
+    apb_expect(REG_ERR_STATUS, 32'd0, "ERR_STATUS cleared");
+    apb_write(RegGroupCfg1, 32'h0000_0301, 1'b1);
+    apb_write(RegGroupCfg1, 32'h0000_0051, 1'b1);
+    apb_write(RegGroupCfg1, 32'h0000_00C1, 1'b1);
+    apb_write(RegGroupCfg1, 32'h0000_0001, 1'b1);
+    apb_expect(RegGroupCfg1, (NumGroups > 1) ? 32'h201 : 32'd0, "GROUP_CFG unchanged after errors");
+    if (NumGroups < MAX_GROUPS) begin
+      apb_write(REG_GROUP_CFG + 16'(8 * NumGroups), 32'h201, 1'b1);
+      apb_write(REG_GROUP_TIMEOUT + 16'(8 * NumGroups), 32'h5, 1'b1);
+      apb_write(REG_COLLAR_GROUP, 32'(NumGroups), 1'b1);
+    end
+    if (NumCollars < MAX_COLLARS) apb_write(REG_COLLAR_GROUP + 16'(4 * NumCollars), 32'h0, 1'b1);
+    apb_write(REG_CMD, 32'd12, 1'b1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "undefined command");
+    apb_write(REG_ERR_STATUS, 32'hF);
+    apb_write(REG_CMD, 32'(CMD_REPAIR_APPLY), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_ONLINE_START), 1'b1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED, "command not built is rejected");
+    apb_write(REG_ERR_STATUS, 32'hF);
+    apb_write(REG_CMD, 32'(CMD_NONE));
+    apb_write(REG_FIFO_POP, 32'h0, 1'b1);
+    apb_write(REG_ONLINE_CTRL, 32'h1, 1'b1);
+    apb_expect(REG_ONLINE_CTRL, 32'd0, "ONLINE_CTRL reads 0 without error");
+    apb_write(REG_ERR_STATUS, 32'hF);
+    apb_expect(REG_ERR_STATUS, 32'd0, "ERR_STATUS cleared again");
+  endtask
+
+  task automatic test_interrupts();
+    $display("-- W1C status and interrupt");
+    stub_pass  = 1'b0;
+    run_length = 10;
+    apb_write(REG_CMD, 32'(CMD_RUN));
+    wait_clk(3);
+    wait (!sched_busy);
+    wait_clk(4);
+    apb_expect(REG_INT_STATUS, (32'd1 << INT_DONE) | (32'd1 << INT_FAIL), "done and fail set");
+    apb_expect(REG_STATUS, (32'd1 << ST_DONE) | (32'(FUSE_BLANK) << ST_FUSE_STATE),
+               "STATUS done without pass");
+    check(!irq, "irq low with nothing enabled");
+    apb_write(REG_INT_ENABLE, 32'd1 << INT_FAIL);
+    wait_clk(2);
+    check(irq, "irq follows an enabled status bit");
+    apb_write(REG_INT_STATUS, 32'd1 << INT_FAIL, 1'b0, 4'b0000);
+    apb_expect(REG_INT_STATUS, 32'h3, "W1C without strobe clears nothing");
+    check(irq, "irq still high");
+    apb_write(REG_INT_STATUS, 32'd1 << INT_FAIL, 1'b0, 4'b0001);
+    apb_expect(REG_INT_STATUS, 32'd1 << INT_DONE, "W1C clears only the written bit");
+    wait_clk(2);
+    check(!irq, "irq low after the clear");
+    @(negedge clk);
+    evt_timeout  = 1'b1;
+    evt_overflow = 1'b1;
+    @(negedge clk);
+    evt_timeout  = 1'b0;
+    evt_overflow = 1'b0;
+    fuse_state   = FUSE_CORRUPT;
+    wait_clk(3);
+    apb_expect(REG_INT_STATUS, 32'h35, "timeout, fuse error and overflow events");
+    apb_write(REG_INT_STATUS, 32'h3F);
+    apb_expect(REG_INT_STATUS, 32'd0, "all cleared");
+    fuse_state = FUSE_BLANK;
+    apb_write(REG_INT_ENABLE, 32'd0);
+    stub_pass = 1'b1;
+
+    // An event in the cycle of its clearing write is kept
+    fork
+      apb_write(REG_INT_STATUS, 32'd1 << INT_TIMEOUT);
+      begin
+        do @(negedge clk); while (u_regs.access_state != 2'd1);
+        evt_timeout = 1'b1;
+        @(negedge clk);
+        evt_timeout = 1'b0;
+      end
+    join
+    apb_expect(REG_INT_STATUS, 32'd1 << INT_TIMEOUT, "event wins over its clear");
+    apb_write(REG_INT_STATUS, 32'd1 << INT_TIMEOUT);
+    apb_expect(REG_INT_STATUS, 32'd0, "cleared afterwards");
+
+    // Over-budget error and key-on status
+    @(negedge clk);
+    evt_over_budget = 1'b1;
+    @(negedge clk);
+    evt_over_budget = 1'b0;
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_OVER_BUDGET, "over-budget error");
+    apb_write(REG_ERR_STATUS, 32'd1 << ERR_OVER_BUDGET);
+    keyon_active = 1'b1;
+    keyon_done = 1'b1;
+    keyon_pass = 1'b1;
+    fuse_busy = 1'b1;
+    online_active = 1'b1;
+    wait_clk(2);
+    apb_expect(REG_STATUS,
+               (32'd1 << ST_DONE) | (32'd1 << ST_KEYON_ACTIVE) | (32'd1 << ST_KEYON_DONE)
+               | (32'd1 << ST_KEYON_PASS) | (32'd1 << ST_ONLINE_ACTIVE) | (32'd1 << ST_FUSE_BUSY)
+               | (32'(FUSE_BLANK) << ST_FUSE_STATE),
+               "key-on, online and fuse status");
+    keyon_active = 1'b0;
+    keyon_done = 1'b0;
+    keyon_pass = 1'b0;
+    fuse_busy = 1'b0;
+    online_active = 1'b0;
+    @(negedge clk);
+    online_err = 1'b1;
+    wait_clk(2);
+    apb_expect(REG_INT_STATUS, 32'd1 << INT_ONLINE_ERR, "online error event");
+    online_err = 1'b0;
+    apb_write(REG_INT_STATUS, 32'h3F);
+    apb_expect(REG_RUN_CYCLES, run_cycles, "RUN_CYCLES");
+    apb_expect(REG_GROUP_CYCLES + 16'(4 * (NumGroups - 1)), 32'h100 + 32'(NumGroups - 1),
+               "GROUP_CYCLES");
+  endtask
+
+  task automatic test_busy_commands();
+    $display("-- commands while busy");
+    run_length   = 100000;
+    count_before = runs_seen;
+    apb_write(REG_CMD, 32'(CMD_RUN));
+    wait_clk(2);
+    check(sched_busy, "run started");
+    apb_write(REG_CMD, 32'(CMD_RUN), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_KEYON), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_FIFO_CLEAR), 1'b1);
+    apb_write(REG_PROG_DESC_LO, 32'h1, 1'b1);
+    apb_write(REG_PROG_TABLE, 32'h1, 1'b1);
+    apb_expect(REG_ERR_STATUS, (32'd1 << ERR_APB_CMD_REJECTED) | (32'd1 << ERR_ILLEGAL_WRITE),
+               "rejections while busy");
+    tap_select(IR_REG_ACCESS);
+    tap_write_expect(REG_CMD, 32'(CMD_RUN), 1'b1, "TAP RUN while busy");
+    apb_expect(REG_ERR_STATUS, 32'hB, "TAP rejection is sticky on its own bit");
+    check(runs_seen == count_before + 1, "only the first RUN reached the scheduler");
+    count_before = aborts_seen;
+    apb_write(REG_CMD, 32'(CMD_ABORT));
+    wait_clk(3);
+    check(aborts_seen == count_before + 1 && !sched_busy, "ABORT accepted while busy");
+    apb_write(REG_ERR_STATUS, 32'hF);
+    run_length = 40;
+  endtask
+
+  task automatic test_fifo();
+    amb_fail_t record;
+    $display("-- FIFO head registers and POP");
+    for (int n = 0; n < 3; n++) fifo_queue.push_back(make_record(n));
+    apb_expect(REG_FIFO_STATUS, 32'd3, "three records");
+    for (int n = 0; n < 2; n++) begin
+      record = make_record(n);
+      apb_expect(REG_FIFO_HEAD_INFO, {
+                 1'b1, 12'd0, 3'(record.op), 3'd0, 5'(record.elem), 2'd0, 6'(record.collar)},
+                 "FIFO_HEAD_INFO");
+      apb_expect(REG_FIFO_HEAD_ADDR, 32'(record.addr), "FIFO_HEAD_ADDR");
+      apb_expect(REG_FIFO_HEAD_REPEAT, 32'(record.first_repeat), "FIFO_HEAD_REPEAT");
+      for (int k = 0; k < 5; k++) begin
+        apb_expect(REG_FIFO_HEAD_BITS + 16'(4 * k), 32'(record.fail_bits >> (32 * k)), $sformatf(
+                   "FIFO_HEAD_BITS %0d", k));
+      end
+      apb_expect(REG_FIFO_HEAD_INFO, {
+                 1'b1, 12'd0, 3'(record.op), 3'd0, 5'(record.elem), 2'd0, 6'(record.collar)},
+                 "head read is not destructive");
+      if (n == 0) apb_write(REG_FIFO_POP, 32'h0);
+      else tap_write_expect(REG_FIFO_POP, 32'h0, 1'b0, "TAP POP");
+    end
+    check(pops_seen == 2 && fifo_queue.size() == 1, "two POP writes removed two records");
+    tap_read_expect(REG_FIFO_HEAD_ADDR, 32'(make_record(2).addr), "TAP reads the FIFO head");
+    apb_write(REG_CMD, 32'(CMD_FIFO_CLEAR));
+    wait_clk(2);
+    check(clears_seen == 1 && fifo_queue.size() == 0, "FIFO_CLEAR");
+    apb_write(REG_FIFO_POP, 32'h0, 1'b1);
+    for (int n = 0; n < int'(CFG.fifo_depth); n++) fifo_queue.push_back(make_record(n));
+    apb_expect(REG_FIFO_STATUS, 32'h200 | 32'(CFG.fifo_depth), "FIFO full");
+    fifo_queue.delete();
+  endtask
+
+  task automatic test_collar_window();
+    logic [31:0] value;
+    $display("-- collar register window");
+    collar_delay = 30;
+    count_before = collar_requests;
+    apb_read(REG_COLLAR_WINDOW + 16'h0100 * 16'(NumCollars - 1) + 16'd12, value);
+    check_value(value, collar_value(int'(NumCollars) - 1, 3), "collar window read");
+    check(last_waits >= 30, $sformatf("window read waits for the collar, %0d", last_waits));
+    check(collar_requests == count_before + 1, "one collar request");
+    if (NumCollars < MAX_COLLARS) begin
+      apb_read(REG_COLLAR_WINDOW + 16'h0100 * 16'(NumCollars), value);
+      check_value(value, 32'd0, "absent collar reads 0");
+      check(collar_requests == count_before + 1, "absent collar sends no request");
+    end
+    collar_delay = 12;
+  endtask
+
+  task automatic test_tap_basic();
+    logic [63:0] value;
+    logic [63:0] pattern;
+    logic [31:0] status_value;
+    logic [31:0] int_value;
+    $display("-- TAP IDCODE, BYPASS and STATUS");
+    trst_n = 1'b0;
+    #(TckHalf);
+    trst_n = 1'b1;
+    tap_idle(1);
+    tap_shift_dr(32, 64'h0, value);
+    check_value(value[31:0], CFG.idcode, "IDCODE selected after TAP reset");
+    tap_select(IR_BYPASS);
+    pattern = 64'h0000_00A5_3C5A_96C3;
+    tap_shift_dr(40, pattern, value);
+    check_value(value[31:0], {pattern[30:0], 1'b0}, "BYPASS delays by one bit");
+    tap_select(4'b0101);
+    tap_shift_dr(8, 64'hFF, value);
+    check_value(value[31:0], 32'hFE, "unused code selects BYPASS");
+    tap_select(IR_IDCODE);
+    tap_shift_dr(32, 64'h0, value);
+    check_value(value[31:0], CFG.idcode, "IDCODE");
+    apb_read(REG_STATUS, status_value);
+    apb_read(REG_INT_STATUS, int_value);
+    tap_select(IR_STATUS);
+    tap_shift_dr(32, 64'h0, value);
+    check_value(value[31:0], {1'b1, 9'd0, int_value[5:0], status_value[15:0]}, "STATUS DR");
+    check_value(32'(status_value[ST_FUSE_STATE+:2]), 32'(FUSE_BLANK), "fuse state in STATUS");
+    tap_logic_reset();
+    tap_shift_dr(32, 64'h0, value);
+    check_value(value[31:0], CFG.idcode, "Test-Logic-Reset selects IDCODE");
+  endtask
+
+  task automatic test_tap_access();
+    logic [63:0] value;
+    $display("-- TAP register access");
+    tap_select(IR_REG_ACCESS);
+    tap_poll(value);
+    check_value(value[31:0], 32'd0, "capture with nothing outstanding");
+    tap_write_expect(REG_HAMMER_COUNT, 32'h55, 1'b0, "TAP write");
+    apb_expect(REG_HAMMER_COUNT, 32'h55, "TAP write seen on APB");
+    tap_poll(value);
+    check(!value[CapReady], "result cleared by the capture that showed it");
+    tap_read_expect(REG_ID, IdValue, "TAP read of ID");
+    tap_read_expect(REG_TOGGLE_BUDGET, 32'hABFF, "TAP read of a shadow");
+    tap_write_expect(RegUnmapped, 32'h1, 1'b1, "TAP write to an unmapped address");
+    apb_write(REG_ERR_STATUS, 32'hF);
+
+    // Poll before ready
+    collar_delay = 600;
+    tap_access(1'b0, REG_COLLAR_WINDOW + 16'd8, '0, value, polls);
+    check(polls > 2, $sformatf("polled %0d times before ready", polls));
+    check_value(value[49:18], collar_value(0, 2), "TAP collar window read");
+    check(!value[CapError] && !value[CapLost] && !value[CapRejected], "clean flags");
+
+    // Start while outstanding
+    count_before = collar_requests;
+    tap_scan(1'b1, 1'b0, REG_COLLAR_WINDOW + 16'd4, '0, value);
+    tap_scan(1'b1, 1'b1, REG_TOGGLE_BUDGET, 32'h77, value);
+    check(!value[CapReady], "not ready yet");
+    tap_poll(value);
+    check(value[CapRejected] && value[CapError], "second start rejected");
+    polls = 0;
+    do begin
+      tap_poll(value);
+      polls++;
+    end while (!value[CapReady] && polls < 200);
+    check(value[CapReady] && !value[CapRejected] && !value[CapLost], "first access completes");
+    check_value(value[49:18], collar_value(0, 1), "first access data");
+    check(collar_requests == count_before + 1, "outstanding access performed once");
+    apb_expect(REG_TOGGLE_BUDGET, 32'hABFF, "rejected write not performed");
+    collar_delay = 12;
+  endtask
+
+  task automatic test_tap_reset_mid_access();
+    logic [63:0] value;
+    logic unused;
+    $display("-- TAP reset in mid-access");
+    // Test-Logic-Reset while a slow read is in flight
+    collar_delay = 600;
+    count_before = collar_requests;
+    tap_scan(1'b1, 1'b0, REG_COLLAR_WINDOW + 16'd16, '0, value);
+    tap_idle(3);
+    tap_logic_reset();
+    tap_select(IR_REG_ACCESS);
+    tap_poll(value);
+    check(value[CapLost] && !value[CapReady], "lost after Test-Logic-Reset");
+    tap_poll(value);
+    check(!value[CapLost], "lost reported once");
+    wait (collar_requests == count_before + 1 && !collar_busy);
+    tap_idle(10);
+    tap_poll(value);
+    check(!value[CapReady], "dropped result never shows up");
+    check(collar_requests == count_before + 1, "dropped access performed at most once");
+    tap_read_expect(REG_ID, IdValue, "access after Test-Logic-Reset");
+
+    // trst_n just after a POP start, before the core can see the request
+    collar_delay = 12;
+    for (int n = 0; n < 2; n++) fifo_queue.push_back(make_record(n));
+    count_before = pops_seen;
+    tap_scan(1'b1, 1'b1, REG_FIFO_POP, '0, value);
+    @(posedge clk);
+    #100;
+    tms = 1'b0;
+    tck = 1'b1;
+    #100;
+    check(u_bridge.req, "request raised");
+    trst_n = 1'b0;
+    #(TckHalf);
+    tck = 1'b0;
+    trst_n = 1'b1;
+    tap_idle(4);
+    wait_clk(20);
+    check(pops_seen == count_before, "request dropped before the core saw it is not performed");
+    tap_select(IR_REG_ACCESS);
+    tap_poll(value);
+    check(value[CapLost] && !value[CapReady], "lost after trst_n");
+
+    // Test-Logic-Reset after the core performed a POP
+    count_before = pops_seen;
+    tap_scan(1'b1, 1'b1, REG_FIFO_POP, '0, value);
+    tap_idle(2);
+    tap_logic_reset();
+    wait_clk(20);
+    tap_select(IR_REG_ACCESS);
+    tap_poll(value);
+    check(value[CapLost], "lost after a reset that followed the access");
+    tap_idle(10);
+    check(pops_seen == count_before + 1 && fifo_queue.size() == 1, "POP performed exactly once");
+    tap_read_expect(REG_FIFO_STATUS, 32'd1, "one record left");
+    fifo_queue.delete();
+  endtask
+
+  task automatic test_core_reset_mid_access();
+    logic [63:0] value;
+    $display("-- core reset in mid-access");
+    tap_select(IR_REG_ACCESS);
+    collar_delay = 600;
+    count_before = collar_requests;
+    tap_scan(1'b1, 1'b0, REG_COLLAR_WINDOW + 16'd20, '0, value);
+    tap_idle(4);
+    check(collar_requests == count_before + 1, "slow access in flight");
+    core_reset(20);
+    polls = 0;
+    do begin
+      tap_poll(value);
+      polls++;
+    end while (!value[CapReady] && polls < 50);
+    check(value[CapReady] && value[CapLost], "access over a core reset completes as lost");
+    check(collar_requests == count_before + 1, "no access replayed after the core reset");
+    collar_delay = 12;
+    tap_read_expect(REG_ID, IdValue, "TAP access after a core reset, no TAP reset");
+
+    // Start scanned while the core is in reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    tap_select(IR_STATUS);
+    tap_shift_dr(32, 64'h0, value);
+    check(!value[31], "STATUS shows the core in reset");
+    tap_select(IR_REG_ACCESS);
+    tap_scan(1'b1, 1'b1, REG_TOGGLE_BUDGET, 32'h99, value);
+    tap_poll(value);
+    check(!value[CapReady], "not ready while the core is in reset");
+    tap_poll(value);
+    check(!value[CapReady], "still not ready");
+    rst_n = 1'b1;
+    polls = 0;
+    do begin
+      tap_poll(value);
+      polls++;
+    end while (!value[CapReady] && polls < 50);
+    check(value[CapReady] && value[CapLost], "start during core reset answered as lost");
+    apb_expect(REG_TOGGLE_BUDGET, 32'(CFG.toggle_budget), "start during core reset not performed");
+    tap_write_expect(REG_TOGGLE_BUDGET, 32'h99, 1'b0, "TAP works again after the core reset");
+    apb_expect(REG_TOGGLE_BUDGET, 32'h99, "write after the core reset performed");
+  endtask
+
+  // A toggle handshake would replay or invent an access depending on the parity of the accesses
+  task automatic test_reset_parity();
+    logic [63:0] value;
+    $display("-- resets after an odd and an even number of TAP accesses");
+    tap_select(IR_REG_ACCESS);
+    for (int n = 1; n <= 2; n++) begin
+      for (int r = 0; r < 3; r++) fifo_queue.push_back(make_record(r));
+      for (int i = 0; i < n - 1; i++) tap_read_expect(REG_ID, IdValue, "TAP read before POP");
+      tap_write_expect(REG_FIFO_POP, 32'h0, 1'b0, "TAP POP before the TAP reset");
+      count_before = pops_seen;
+      tap_logic_reset();
+      tap_select(IR_REG_ACCESS);
+      tap_poll(value);
+      check(!value[CapLost] && !value[CapReady],
+            "TAP reset with nothing outstanding reports nothing");
+      trst_n = 1'b0;
+      #(TckHalf);
+      trst_n = 1'b1;
+      tap_idle(2);
+      tap_select(IR_REG_ACCESS);
+      tap_poll(value);
+      check(!value[CapLost] && !value[CapReady], "trst_n with nothing outstanding reports nothing");
+      wait_clk(20);
+      check(pops_seen == count_before && fifo_queue.size() == 2, $sformatf(
+            "no POP replayed after a TAP reset, %0d accesses", n));
+
+      for (int i = 0; i < n - 1; i++) tap_read_expect(REG_ID, IdValue, "TAP read before write");
+      tap_write_expect(REG_HAMMER_COUNT, 32'h33, 1'b0, "TAP write before the core reset");
+      count_before = pops_seen;
+      core_reset(10);
+      tap_idle(20);
+      apb_expect(REG_HAMMER_COUNT, 32'd16, $sformatf("no write replayed after a core reset, %0d", n
+                 ));
+      tap_poll(value);
+      check(!value[CapLost] && !value[CapReady],
+            "core reset with nothing outstanding reports nothing");
+      check(pops_seen == count_before, "no access invented by the core reset");
+      fifo_queue.delete();
+    end
+  endtask
+
+  task automatic test_same_cycle();
+    logic [63:0] value;
+    logic [31:0] data;
+    logic error;
+    $display("-- TAP and APB in one cycle");
+    tap_select(IR_REG_ACCESS);
+    run_length   = 400;
+    count_before = runs_seen;
+    fork
+      begin
+        tap_scan(1'b1, 1'b1, REG_CMD, 32'(CMD_RUN), value);
+        tap_idle(4);
+      end
+      begin
+        @(posedge tap_req);
+        #1;
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = REG_CMD;
+        pwdata = 32'(CMD_RUN);
+        pstrb = 4'hF;
+        @(negedge clk);
+        penable = 1'b1;
+        while (!pready) @(negedge clk);
+        error = pslverr;
+        @(negedge clk);
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+    join
+    check(error, "APB command in the TAP's cycle is rejected");
+    polls = 0;
+    do begin
+      tap_poll(value);
+      polls++;
+    end while (!value[CapReady] && polls < 50);
+    check(value[CapReady] && !value[CapError], "TAP command taken");
+    check(runs_seen == count_before + 1, "one RUN performed");
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED, "APB rejection flagged");
+    apb_write(REG_CMD, 32'(CMD_ABORT));
+    apb_write(REG_ERR_STATUS, 32'hF);
+    wait_clk(4);
+
+    // A command that leaves the scheduler idle shows the same rule
+    count_before = clears_seen;
+    fork
+      begin
+        tap_scan(1'b1, 1'b1, REG_CMD, 32'(CMD_FIFO_CLEAR), value);
+        tap_idle(4);
+      end
+      begin
+        @(posedge tap_req);
+        #1;
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b1;
+        paddr = REG_CMD;
+        pwdata = 32'(CMD_FIFO_CLEAR);
+        pstrb = 4'hF;
+        @(negedge clk);
+        penable = 1'b1;
+        while (!pready) @(negedge clk);
+        error = pslverr;
+        @(negedge clk);
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+    join
+    check(error, "APB FIFO_CLEAR in the TAP's cycle is rejected");
+    tap_poll(value);
+    check(value[CapReady] && !value[CapError], "TAP FIFO_CLEAR taken");
+    check(clears_seen == count_before + 1, "one FIFO_CLEAR performed");
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED, "APB rejection flagged again");
+    apb_write(REG_ERR_STATUS, 32'hF);
+
+    // Two reads in one cycle: the APB waits
+    fork
+      begin
+        tap_scan(1'b1, 1'b0, REG_ID, '0, value);
+        tap_idle(4);
+      end
+      begin
+        @(posedge tap_req);
+        #1;
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = 1'b0;
+        paddr = REG_BUILD_INFO;
+        @(negedge clk);
+        penable = 1'b1;
+        last_waits = 0;
+        while (!pready) begin
+          @(negedge clk);
+          last_waits++;
+        end
+        data  = prdata;
+        error = pslverr;
+        @(negedge clk);
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+    join
+    check(!error && last_waits > 1, $sformatf("APB read waits behind the TAP, %0d", last_waits));
+    check_value(
+        data, {
+        5'd0, CFG.link_stages, CFG.fifo_depth, CFG.num_groups, CFG.num_slots, 1'b0, CFG.num_collars
+        }, "APB read data after waiting");
+    tap_poll(value);
+    check(value[CapReady], "TAP read done");
+    check_value(value[49:18], IdValue, "TAP read data");
+    run_length = 40;
+  endtask
+
+  initial begin
+    test_reset_and_first_access();
+    test_reset_values();
+    test_shadows();
+    test_strobes();
+    test_errors();
+    test_interrupts();
+    test_busy_commands();
+    test_fifo();
+    test_collar_window();
+    test_tap_basic();
+    test_tap_access();
+    test_tap_reset_mid_access();
+    test_core_reset_mid_access();
+    test_reset_parity();
+    test_same_cycle();
+    check(tdo_enable_errors == 0, $sformatf("tdo_en wrong on %0d shift edges", tdo_enable_errors));
+    wait_clk(10);
+    if (errors == 0) begin
+      $display("PASS tb_access build %0d: %0d checks", BUILD, checks);
+    end else begin
+      $display("FAIL tb_access build %0d: %0d of %0d checks failed", BUILD, errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(500_000_000);
+    $display("FAIL tb_access build %0d: timeout", BUILD);
+    $finish;
+  end
+
+endmodule

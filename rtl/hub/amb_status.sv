@@ -1,0 +1,138 @@
+// Status roll-up, write-one-to-clear interrupt and error status, and the level interrupt.
+module amb_status
+  import amb_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // Scheduler, FIFO, fuse and online state
+    input  logic                               sched_busy,
+    input  logic                               run_start,
+    input  logic                               run_done,
+    input  logic                               run_pass,
+    input  logic                               keyon_active,
+    input  logic                               keyon_done,
+    input  logic                               keyon_pass,
+    input  logic                               evt_timeout,
+    input  logic                               evt_overflow,
+    input  logic                               evt_over_budget,
+    input  amb_fuse_state_e                    fuse_state,
+    input  logic                               fuse_busy,
+    input  logic                               online_active,
+    input  logic                               online_err,
+    // Register writes
+    input  logic            [       INT_W-1:0] int_clear,
+    input  logic                               int_enable_write,
+    input  logic            [       INT_W-1:0] int_enable_data,
+    input  logic            [       ERR_W-1:0] err_set,
+    input  logic            [       ERR_W-1:0] err_clear,
+    // Register values
+    output logic            [            15:0] status,
+    output logic            [       INT_W-1:0] int_status,
+    output logic            [       INT_W-1:0] int_enable,
+    output logic            [       ERR_W-1:0] err_status,
+    output logic            [TAP_STATUS_W-1:0] status_word,
+    output logic                               irq
+);
+
+  logic run_done_late;
+  logic run_finished;
+  logic online_err_previous;
+  logic fuse_corrupt_previous;
+  logic core_alive;
+  logic [INT_W-1:0] int_set;
+  logic [15:0] status_next;
+  logic [ERR_W-1:0] err_event;
+
+  // RUN RESULT
+  // The result level is sampled one cycle after the done pulse, to allow the scheduler to
+  // update it in the same cycle as the pulse or in the next one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_done_late <= 1'b0;
+      run_finished <= 1'b0;
+      online_err_previous <= 1'b0;
+      fuse_corrupt_previous <= 1'b0;
+      core_alive <= 1'b0;
+    end else begin
+      run_done_late <= run_done;
+      if (run_start) begin
+        run_finished <= 1'b0;
+      end else if (run_done_late) begin
+        run_finished <= 1'b1;
+      end
+      online_err_previous <= online_err;
+      fuse_corrupt_previous <= fuse_state == FUSE_CORRUPT;
+      core_alive <= 1'b1;
+    end
+  end
+
+  // INTERRUPT EVENTS
+  always_comb begin
+    int_set = '0;
+    int_set[INT_DONE] = run_done_late;
+    int_set[INT_FAIL] = run_done_late && !run_pass;
+    int_set[INT_TIMEOUT] = evt_timeout;
+    int_set[INT_ONLINE_ERR] = online_err && !online_err_previous;
+    int_set[INT_FUSE_ERR] = (fuse_state == FUSE_CORRUPT) && !fuse_corrupt_previous;
+    int_set[INT_OVERFLOW] = evt_overflow;
+    err_event = '0;
+    err_event[ERR_OVER_BUDGET] = evt_over_budget;
+  end
+
+  // An event in the cycle of a clearing write wins, so that it is never lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_status <= '0;
+      int_enable <= '0;
+      err_status <= '0;
+      irq <= 1'b0;
+    end else begin
+      int_status <= (int_status & ~int_clear) | int_set;
+      if (int_enable_write) int_enable <= int_enable_data;
+      err_status <= (err_status & ~err_clear) | err_set | err_event;
+      irq <= |(int_status & int_enable);
+    end
+  end
+
+  // STATUS ROLL-UP
+  always_comb begin
+    status_next = '0;
+    status_next[ST_BUSY] = sched_busy || run_start;
+    status_next[ST_DONE] = run_finished;
+    status_next[ST_PASS] = run_finished && run_pass;
+    status_next[ST_KEYON_ACTIVE] = keyon_active;
+    status_next[ST_KEYON_DONE] = keyon_done;
+    status_next[ST_KEYON_PASS] = keyon_pass;
+    status_next[ST_ONLINE_ACTIVE] = online_active;
+    status_next[ST_FUSE_STATE+:2] = fuse_state;
+    status_next[ST_FUSE_BUSY] = fuse_busy;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status <= '0;
+      status_word <= '0;
+    end else begin
+      status <= status_next;
+      status_word <= '0;
+      status_word[15:0] <= status;
+      status_word[16+:INT_W] <= int_status;
+      status_word[TAP_STATUS_W-1] <= core_alive;
+    end
+  end
+
+  // ASSERTIONS
+  // Lint counts the disable iff below as a synchronous use of the reset.
+  /* verilator lint_off SYNCASYNCNET */
+  a_irq_follows_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(
+      |(int_status & int_enable)
+  ) || $past(
+      !rst_n
+  ));
+
+  a_fail_implies_done :
+  assert property (@(posedge clk) disable iff (!rst_n) int_set[INT_FAIL] |-> int_set[INT_DONE]);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

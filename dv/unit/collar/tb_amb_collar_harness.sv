@@ -1,0 +1,550 @@
+// Whole collar of one shape running March C- from testbench descriptors, checked against the algorithm.
+module tb_amb_collar_harness
+  import amb_pkg::*;
+#(
+    parameter amb_shape_t SHAPE = make_shape(64, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0),
+    parameter int unsigned COLLAR_ID = 3,
+    parameter int unsigned SEED = 1,
+    parameter string NAME = "shape"
+) (
+    input  logic        clk,
+    output logic        done,
+    output int unsigned errors
+);
+
+  localparam int unsigned Words = int'(SHAPE.words);
+  localparam int unsigned Mux = int'(SHAPE.mux);
+  localparam int unsigned DataW = int'(SHAPE.data_bits);
+  localparam int unsigned IoW = shape_io_w(SHAPE);
+  localparam int unsigned SpareRows = int'(SHAPE.spare_rows);
+  localparam int unsigned SpareCols = int'(SHAPE.spare_cols);
+  localparam int unsigned RawWords = shape_raw_words(SHAPE);
+  localparam int unsigned SpareMacroWords = (SpareRows > 0) ? SpareRows * Mux : 1;
+  localparam int unsigned Lat = int'(SHAPE.read_lat);
+  localparam int unsigned QueueDepth = 10 + Lat;
+
+  // DUT SIGNALS
+  logic rst_n;
+  amb_cmd_t cmd;
+  amb_rsp_t rsp;
+  logic fail_valid;
+  amb_fail_t fail;
+  logic fail_ready;
+  amb_func_req_t func_req;
+  amb_func_rsp_t func_rsp;
+  amb_mem_req_t mem_req;
+  amb_mem_rsp_t mem_rsp;
+  amb_mem_req_t spare_req;
+  amb_mem_rsp_t spare_rsp;
+
+  amb_collar #(
+      .SHAPE    (SHAPE),
+      .COLLAR_ID(COLLAR_ID)
+  ) u_collar (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd       (cmd),
+      .rsp       (rsp),
+      .fail_valid(fail_valid),
+      .fail      (fail),
+      .fail_ready(fail_ready),
+      .func_req  (func_req),
+      .func_rsp  (func_rsp),
+      .mem_req   (mem_req),
+      .mem_rsp   (mem_rsp),
+      .spare_req (spare_req),
+      .spare_rsp (spare_rsp)
+  );
+
+  amb_collar_tb_sram #(
+      .WORDS(Words),
+      .IO_W (IoW),
+      .LAT  (Lat),
+      .PORT (SHAPE.port)
+  ) u_main (
+      .clk(clk),
+      .req(mem_req),
+      .rsp(mem_rsp)
+  );
+
+  amb_collar_tb_sram #(
+      .WORDS(SpareMacroWords),
+      .IO_W (IoW),
+      .LAT  (Lat),
+      .PORT (SHAPE.port)
+  ) u_spare (
+      .clk(clk),
+      .req(spare_req),
+      .rsp(spare_rsp)
+  );
+
+  // MARCH C-
+  // {w0} up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) {r0}
+  amb_elem_t march[$];
+
+  function automatic amb_elem_t element(amb_order_e order, int unsigned ops, amb_opkind_e kind0,
+                                        logic pol0, amb_opkind_e kind1, logic pol1);
+    amb_elem_t e;
+    e = '0;
+    e.order = order;
+    e.amode = AMODE_BINARY;
+    e.bg = BG_SOLID;
+    e.last_op = OP_IDX_W'(ops - 1);
+    e.ops[0].kind = kind0;
+    e.ops[0].pol = pol0;
+    e.ops[1].kind = kind1;
+    e.ops[1].pol = pol1;
+    return e;
+  endfunction
+
+  task automatic load_march_cm();
+    march.delete();
+    march.push_back(element(ORDER_EITHER, 1, OP_WRITE, 1'b0, OP_READ, 1'b0));
+    march.push_back(element(ORDER_UP, 2, OP_READ, 1'b0, OP_WRITE, 1'b1));
+    march.push_back(element(ORDER_UP, 2, OP_READ, 1'b1, OP_WRITE, 1'b0));
+    march.push_back(element(ORDER_DOWN, 2, OP_READ, 1'b0, OP_WRITE, 1'b1));
+    march.push_back(element(ORDER_DOWN, 2, OP_READ, 1'b1, OP_WRITE, 1'b0));
+    march.push_back(element(ORDER_EITHER, 1, OP_READ, 1'b0, OP_READ, 1'b0));
+  endtask
+
+  // RANDOM AND PLACEMENT
+  int unsigned rng;
+
+  function automatic int unsigned rnd();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic int unsigned phys_addr(int unsigned addr);
+    int unsigned row;
+    int unsigned result;
+    row = addr / Mux;
+    result = row;
+    for (int i = 0; i < int'(SHAPE.scramble_bits); i++) begin
+      result[i] = row[SHAPE.row_perm[i]] ^ SHAPE.row_invert[i];
+    end
+    return result * Mux + addr % Mux;
+  endfunction
+
+  // FAULTS AND EXPECTED RECORDS
+  typedef struct {
+    int unsigned addr;  // logical, raw space
+    int unsigned bit_index;
+    logic value;
+  } fault_t;
+
+  fault_t faults[$];
+  amb_fail_t expected[$];
+  amb_fail_t records[$];
+
+  function automatic void place_faults();
+    u_main.clear_faults();
+    u_spare.clear_faults();
+    foreach (faults[f]) begin
+      if (faults[f].addr < Words)
+        u_main.inject_stuck(phys_addr(faults[f].addr), faults[f].bit_index, faults[f].value);
+      else u_spare.inject_stuck(faults[f].addr - Words, faults[f].bit_index, faults[f].value);
+    end
+  endfunction
+
+  // Every read of March C- whose expected value differs from a stuck cell it covers fails once.
+  // Binary row-fast order steps the row field first, and down is the exact reverse of up.
+  function automatic void predict(logic raw);
+    int unsigned span;
+    int unsigned addr;
+    logic [MAX_IO_W-1:0] bits;
+    expected.delete();
+    span = raw ? RawWords : Words;
+    for (int e = 0; e < march.size(); e++) begin
+      for (int n = 0; n < int'(span); n++) begin
+        int unsigned step;
+        step = (march[e].order == ORDER_DOWN) ? span - 1 - n : n;
+        addr = (step % (span / Mux)) * Mux + step / (span / Mux);
+        for (int k = 0; k <= int'(march[e].last_op); k++) begin
+          if (!(march[e].ops[k].kind inside {OP_READ, OP_HAMMER_READ})) continue;
+          bits = '0;
+          foreach (faults[f]) begin
+            if ((faults[f].addr == addr) && (raw || (faults[f].bit_index < DataW)) &&
+                (faults[f].value != march[e].ops[k].pol))
+              bits[faults[f].bit_index] = 1'b1;
+          end
+          if (bits != '0) begin
+            amb_fail_t r;
+            r = '0;
+            r.collar = COLLAR_ID_W'(COLLAR_ID);
+            r.elem = ELEM_IDX_W'(e);
+            r.op = OP_IDX_W'(k);
+            r.addr = MAX_RAW_ADDR_W'(addr);
+            r.fail_bits = bits;
+            expected.push_back(r);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // HUB MODEL
+  // One credit after start, one back per elem_taken, and a restart from element 0 on rerun.
+  logic hub_running;
+  logic ready_random;
+  int unsigned credit;
+  int unsigned next_elem;
+  int unsigned reruns;
+  int unsigned stalled_cycles;
+  int unsigned drops;
+  int unsigned cycle;
+  int unsigned ready_in_test;
+
+  task automatic error(string text);
+    errors++;
+    $display("ERROR %s cycle %0d: %s", NAME, cycle, text);
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && hub_running) begin
+      if (rsp.rerun) begin
+        next_elem = 0;
+        credit = 1;
+        reruns++;
+      end else if (rsp.elem_taken) begin
+        credit++;
+      end
+      cmd.elem_valid = 1'b0;
+      cmd.elem_last  = 1'b0;
+      if ((credit > 0) && (next_elem < march.size())) begin
+        cmd.elem_valid = 1'b1;
+        cmd.elem = march[next_elem];
+        cmd.elem_last = next_elem == march.size() - 1;
+        next_elem++;
+        credit--;
+      end
+      if (credit > 2) error("more than two elements credited");
+    end
+    if (ready_random) fail_ready = (rnd() % 128) == 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fail_valid && fail_ready) records.push_back(fail);
+      if (rsp.fail_drop) drops++;
+      if (rsp.stalled) stalled_cycles++;
+      if ((cmd.mode != MODE_FUNC) && (func_rsp.rd_ready || func_rsp.wr_ready)) ready_in_test++;
+    end
+    cycle++;
+  end
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic run_march(amb_mode_e mode, logic diag, logic release_reset = 1'b0);
+    int unsigned guard;
+    @(negedge clk);
+    if (release_reset) rst_n = 1'b1;
+    cmd.mode  = mode;
+    cmd.diag  = diag;
+    cmd.start = 1'b1;
+    @(negedge clk);
+    cmd.start = 1'b0;
+    credit = 1;
+    next_elem = 0;
+    hub_running = 1'b1;
+    guard = 0;
+    while (!(rsp.done && !rsp.busy) && (guard < 200 * RawWords + 10000)) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!rsp.done)
+      error($sformatf(
+            "March C- did not finish: element %0d credit %0d, %0d records, %0d reruns, stalled %0d",
+            next_elem,
+            credit,
+            records.size(),
+            reruns,
+            rsp.stalled
+            ));
+    hub_running = 1'b0;
+    cmd.elem_valid = 1'b0;
+    ready_random = 1'b0;
+    fail_ready = 1'b1;
+    idle(8);
+    cmd.mode = MODE_FUNC;
+    idle(4);
+  endtask
+
+  task automatic reg_read(logic [5:0] index, output logic [31:0] data);
+    @(negedge clk);
+    cmd.reg_rd_valid = 1'b1;
+    cmd.reg_rd_addr  = index;
+    @(negedge clk);
+    cmd.reg_rd_valid = 1'b0;
+    if (!rsp.reg_rd_valid) error($sformatf("register %0d not answered in one cycle", index));
+    data = rsp.reg_rd_data;
+  endtask
+
+  task automatic check_records(string what);
+    if (records.size() != expected.size())
+      error($sformatf("%s: %0d records, expected %0d", what, records.size(), expected.size()));
+    for (int i = 0; i < records.size() && i < expected.size(); i++) begin
+      if (records[i] != expected[i])
+        error($sformatf(
+              "%s: record %0d is e%0d o%0d a%0d r%0d c%0d bits %h, expected e%0d o%0d a%0d bits %h",
+              what,
+              i,
+              records[i].elem,
+              records[i].op,
+              records[i].addr,
+              records[i].first_repeat,
+              records[i].collar,
+              records[i].fail_bits,
+              expected[i].elem,
+              expected[i].op,
+              expected[i].addr,
+              expected[i].fail_bits
+              ));
+    end
+    records.delete();
+  endtask
+
+  task automatic check_window(int unsigned ops, int unsigned fails, string what);
+    logic [31:0] data;
+    reg_read(6'd0, data);
+    if (data[1] != 1'b1 || data[0] != 1'b0) error($sformatf("%s: STATE %h", what, data));
+    if (data[2] != (fails != 0)) error($sformatf("%s: STATE fail bit %h", what, data));
+    reg_read(6'd1, data);
+    if (data != fails) error($sformatf("%s: FAIL_COUNT %0d, expected %0d", what, data, fails));
+    reg_read(6'd2, data);
+    if (data != 0) error($sformatf("%s: DROP_COUNT %0d", what, data));
+    reg_read(6'd3, data);
+    if ((ops != 0) && (data != ops))
+      error($sformatf("%s: OP_COUNT %0d, expected %0d", what, data, ops));
+    reg_read(6'd4, data);
+    if (data != march.size()) error($sformatf("%s: ELEM_COUNT %0d", what, data));
+    reg_read(6'd9, data);
+    if (data != 0) error($sformatf("%s: unused register reads %h", what, data));
+  endtask
+
+  task automatic check_cleared(logic raw);
+    for (int a = 0; a < int'(Words); a++) begin
+      if (raw ? (u_main.peek(phys_addr(a)) != '0) : (u_main.peek(phys_addr(a)) [DataW-1:0] != '0))
+        error($sformatf("word %0d not cleared by March C-", a));
+    end
+    if (raw) begin
+      for (int a = 0; a < int'(RawWords - Words); a++) begin
+        if (u_spare.peek(a) != '0) error($sformatf("spare word %0d not cleared by March C-", a));
+      end
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    logic [31:0] data;
+    int unsigned addr;
+
+    rng = SEED * 32'h2545_F491 + 7;
+    done = 1'b0;
+    errors = 0;
+    // A falling edge applies the asynchronous reset to flops that start from random state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    cmd = '0;
+    cmd.mode = MODE_FUNC;
+    cmd.param.hammer_count = 16'd16;
+    cmd.param.pause_cycles = 24'd1024;
+    func_req = '0;
+    fail_ready = 1'b1;
+    ready_random = 1'b0;
+    hub_running = 1'b0;
+    credit = 0;
+    next_elem = 0;
+    reruns = 0;
+    drops = 0;
+    stalled_cycles = 0;
+    ready_in_test = 0;
+    load_march_cm();
+    for (int a = 0; a < int'(Words); a++) u_main.mem[a] = IoW'(rnd());
+    idle(3);
+    rst_n = 1'b1;
+    func_req.rd_valid = 1'b1;
+    idle(2);
+    if (func_rsp.rd_ready || func_rsp.wr_ready) error("functional ready high before func_en");
+    cmd.func_en = 1'b1;
+    idle(2);
+    if (!func_rsp.rd_ready || !func_rsp.wr_ready) error("functional ready low after func_en");
+    func_req = '0;
+    idle(Lat + 1);
+    for (int a = 0; a < int'(Words); a++) u_main.mem[a] = IoW'(rnd());
+
+    // Fault-free raw run over main and spare rows
+    faults.delete();
+    place_faults();
+    predict(1'b1);
+    run_march(MODE_RAW, 1'b0);
+    check_records("fault-free raw");
+    check_window(10 * RawWords, 0, "fault-free raw");
+    check_cleared(1'b1);
+
+    // Stuck cells in the main array and a spare row, raw mode
+    faults.delete();
+    faults.push_back('{addr: rnd() % Words, bit_index: rnd() % IoW, value: 1'b1});
+    faults.push_back('{addr: rnd() % Words, bit_index: rnd() % IoW, value: 1'b0});
+    if (SpareRows > 0) faults.push_back('{addr: RawWords - 1, bit_index: IoW - 1, value: 1'b0});
+    place_faults();
+    predict(1'b1);
+    run_march(MODE_RAW, 1'b0);
+    check_records("stuck cells raw");
+    check_window(10 * RawWords, expected.size(), "stuck cells raw");
+
+    // Repaired mode: a stuck spare IO is not seen, a stuck data bit is
+    faults.delete();
+    if (SpareCols > 0) faults.push_back('{addr: rnd() % Words, bit_index: DataW, value: 1'b1});
+    faults.push_back('{addr: rnd() % Words, bit_index: rnd() % DataW, value: 1'b1});
+    place_faults();
+    predict(1'b0);
+    run_march(MODE_REPAIRED, 1'b0);
+    check_records("repaired");
+    check_window(10 * Words, expected.size(), "repaired");
+    if (ready_in_test != 0) error("functional ready high in a test mode");
+
+    // Diagnostic run with a slow fail stream: same records, no drop
+    faults.delete();
+    for (int f = 0; f < 8; f++)
+    faults.push_back('{addr: rnd() % Words, bit_index: rnd() % IoW, value: 1'b1});
+    place_faults();
+    predict(1'b1);
+    reruns = 0;
+    stalled_cycles = 0;
+    ready_random = 1'b1;
+    run_march(MODE_RAW, 1'b1);
+    check_records("diagnostic");
+    if (drops != 0) error("records dropped in diagnostic mode");
+    $display("%s: diagnostic run stalled %0d cycles, %0d reruns", NAME, stalled_cycles, reruns);
+    if (stalled_cycles == 0) error("diagnostic run never stalled on the full queue");
+
+    // Fault-free diagnostic run: the queue covers every read in flight, so nothing stalls
+    faults.delete();
+    place_faults();
+    predict(1'b1);
+    reruns = 0;
+    stalled_cycles = 0;
+    run_march(MODE_RAW, 1'b1);
+    check_records("fault-free diagnostic");
+    check_window(10 * RawWords, 0, "fault-free diagnostic");
+    if ((stalled_cycles != 0) || (reruns != 0))
+      error($sformatf("fault-free diagnostic run stalled %0d cycles", stalled_cycles));
+
+    // Hammer reads in a diagnostic run: one record per operation over all of its repeats
+    march.delete();
+    march.push_back(element(ORDER_UP, 1, OP_WRITE, 1'b0, OP_READ, 1'b0));
+    march.push_back(element(ORDER_DOWN, 2, OP_HAMMER_READ, 1'b0, OP_READ, 1'b0));
+    cmd.param.hammer_count = 16'd5;
+    faults.delete();
+    for (int f = 0; f < 8; f++) begin
+      faults.push_back('{addr: rnd() % Words, bit_index: rnd() % IoW, value: 1'b1});
+    end
+    place_faults();
+    predict(1'b1);
+    reruns = 0;
+    ready_random = 1'b1;
+    run_march(MODE_RAW, 1'b1);
+    check_records("hammer");
+    // A rerun replays accesses, which the operation count includes
+    check_window((reruns == 0) ? 7 * RawWords : 0, expected.size(), "hammer");
+    $display("%s: hammer run %0d reruns", NAME, reruns);
+    cmd.param.hammer_count = 16'd16;
+    load_march_cm();
+
+    // Production run with the fail stream held: four kept, the rest dropped and counted
+    faults.delete();
+    for (int f = 0; f < 8; f++)
+    faults.push_back('{addr: rnd() % Words, bit_index: rnd() % IoW, value: 1'b1});
+    place_faults();
+    predict(1'b1);
+    drops = 0;
+    @(negedge clk);
+    fail_ready   = 1'b0;
+    ready_random = 1'b0;
+    begin
+      int unsigned guard;
+      @(negedge clk);
+      cmd.mode  = MODE_RAW;
+      cmd.diag  = 1'b0;
+      cmd.start = 1'b1;
+      @(negedge clk);
+      cmd.start = 1'b0;
+      credit = 1;
+      next_elem = 0;
+      hub_running = 1'b1;
+      guard = 0;
+      while (!(rsp.done && !rsp.busy) && (guard < 200 * RawWords)) begin
+        @(negedge clk);
+        guard++;
+      end
+      hub_running = 1'b0;
+      cmd.elem_valid = 1'b0;
+    end
+    if (drops != expected.size() - QueueDepth)
+      error($sformatf("%0d drops, expected %0d", drops, expected.size() - QueueDepth));
+    reg_read(6'd2, data);
+    if (data != expected.size() - QueueDepth) error($sformatf("DROP_COUNT %0d", data));
+    reg_read(6'd1, data);
+    if (data != expected.size()) error($sformatf("FAIL_COUNT %0d with drops", data));
+    fail_ready = 1'b1;
+    idle(QueueDepth + 4);
+    expected = expected[0:QueueDepth-1];
+    check_records("production drop");
+    cmd.mode = MODE_FUNC;
+    idle(4);
+
+    // Core reset in the middle of a run with records in flight, then a start in the first cycle
+    // after it
+    begin
+      @(negedge clk);
+      cmd.mode  = MODE_RAW;
+      cmd.start = 1'b1;
+      @(negedge clk);
+      cmd.start = 1'b0;
+      credit = 1;
+      next_elem = 0;
+      hub_running = 1'b1;
+      idle(RawWords + 17);
+      rst_n = 1'b0;
+      hub_running = 1'b0;
+      cmd.elem_valid = 1'b0;
+      idle(2);
+      if (rsp.busy || rsp.done || fail_valid || rsp.reg_rd_valid) error("collar active in reset");
+      if (func_rsp.rd_ready || func_rsp.wr_ready) error("functional ready high in reset");
+    end
+    faults.delete();
+    place_faults();
+    predict(1'b1);
+    records.delete();
+    run_march(MODE_RAW, 1'b0, 1'b1);
+    check_records("after a reset");
+    check_window(10 * RawWords, 0, "after a reset");
+    check_cleared(1'b1);
+
+    // Functional traffic after the tests: contents left by March C-
+    u_main.clear_faults();
+    for (int n = 0; n < 16; n++) begin
+      addr = rnd() % Words;
+      @(negedge clk);
+      func_req = '0;
+      func_req.rd_valid = 1'b1;
+      func_req.rd_addr = 16'(addr);
+      @(posedge clk);
+      if (!func_rsp.rd_ready) error("functional read not accepted after the test");
+      @(negedge clk);
+      func_req = '0;
+      repeat (Lat - 1) @(negedge clk);
+      if (!func_rsp.rd_valid || func_rsp.rd_data != '0)
+        error($sformatf("functional read of %0d after March C- gave %h", addr, func_rsp.rd_data));
+    end
+
+    $display("%s: %0d errors", NAME, errors);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,361 @@
+// Collar macro port: functional and test muxing, repair steering and read return.
+module amb_collar_port
+  import amb_pkg::*;
+#(
+    parameter amb_shape_t SHAPE = make_shape(64, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0),
+    parameter type func_req_t = amb_func_req_t,
+    parameter type func_rsp_t = amb_func_rsp_t,
+    parameter type mem_req_t = amb_mem_req_t,
+    parameter type mem_rsp_t = amb_mem_rsp_t,
+    localparam int unsigned RowSlots = (SHAPE.spare_rows > 0) ? int'(SHAPE.spare_rows) : 1,
+    localparam int unsigned CamEntries = (SHAPE.spare_words > 0) ? int'(SHAPE.spare_words) : 1,
+    localparam int unsigned DataW = int'(SHAPE.data_bits),
+    localparam int unsigned IoW = shape_io_w(SHAPE),
+    localparam int unsigned ShiftW = (SHAPE.spare_cols > 0) ? clog2u(int'(SHAPE.spare_cols) + 1) : 1
+) (
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    // Mode, held by the collar
+    input  amb_mode_e                                          mode,
+    input  logic                                               func_en,
+    input  logic                                               test_hold,        // engine busy
+    // Repair state
+    input  logic         [  RowSlots-1:0]                      spare_row_valid,
+    input  logic         [  RowSlots-1:0][      MAX_ROW_W-1:0] spare_row_addr,
+    input  logic         [     DataW-1:0][         ShiftW-1:0] io_rd_shift,
+    input  logic         [       IoW-1:0][         ShiftW-1:0] io_wr_shift,
+    input  logic         [CamEntries-1:0]                      cam_valid,
+    input  logic         [CamEntries-1:0][MAX_WORD_ADDR_W-1:0] cam_addr,
+    // Test accesses from the engine
+    input  logic                                               test_valid,
+    input  amb_test_op_t                                       test_op,
+    input  logic                                               test_capture,
+    output logic                                               test_busy,
+    // Test read return
+    output logic                                               test_rd_valid,
+    output amb_test_rd_t                                       test_rd,
+    output logic                                               test_rd_raw,
+    output logic                                               test_rd_capture,
+    // Functional side
+    input  func_req_t                                          func_req,
+    output func_rsp_t                                          func_rsp,
+    // Main and spare-row macros
+    output mem_req_t                                           mem_req,
+    input  mem_rsp_t                                           mem_rsp,
+    output mem_req_t                                           spare_req,
+    input  mem_rsp_t                                           spare_rsp
+);
+
+  localparam int unsigned AddrW = shape_addr_w(SHAPE);
+  localparam int unsigned RawAddrW = shape_raw_addr_w(SHAPE);
+  localparam int unsigned Lat = int'(SHAPE.read_lat);
+
+  // Test port register entry
+  typedef struct packed {
+    logic valid;
+    logic raw;
+    logic capture;
+    amb_test_op_t op;
+  } test_reg_t;
+
+  // Read in flight, aligned with the macro latency
+  typedef struct packed {
+    logic func;
+    logic test;
+    logic spare;
+    logic raw;
+    logic capture;
+    logic cmp;
+    logic cam_hit;
+    logic [DataW-1:0] cam_data;
+    logic [IoW-1:0] exp_data;
+    amb_test_tag_t tag;
+  } rd_pipe_t;
+
+  test_reg_t test_q;
+  rd_pipe_t [Lat-1:0] rd_pipe_q;
+  rd_pipe_t rd_pipe_d;
+  rd_pipe_t rd_ret;
+
+  logic func_open;
+  logic running_q;
+  logic func_rd_go;
+  logic func_wr_go;
+  logic sel_test;
+  logic test_rd_pending;
+
+  logic rd_go;
+  logic wr_go;
+  logic rd_bypass;
+  logic wr_bypass;
+  logic [MAX_RAW_ADDR_W-1:0] rd_log_addr;
+  logic [MAX_RAW_ADDR_W-1:0] wr_log_addr;
+  logic [IoW-1:0] wr_data_in;
+  logic [IoW-1:0] wr_mask_in;
+  logic [IoW-1:0] be_mask;
+
+  logic rd_spare;
+  logic wr_spare;
+  logic [MAX_ROW_W-1:0] rd_row;
+  logic [MAX_ROW_W-1:0] wr_row;
+  logic [2:0] rd_col;
+  logic [2:0] wr_col;
+  logic [MAX_WORD_ADDR_W-1:0] rd_phys;
+  logic [MAX_WORD_ADDR_W-1:0] wr_phys;
+
+  logic rd_row_hit;
+  logic wr_row_hit;
+  logic [SPARE_ADDR_W-1:0] rd_spare_addr;
+  logic [SPARE_ADDR_W-1:0] wr_spare_addr;
+  logic [IoW-1:0] wr_data_out;
+  logic [IoW-1:0] wr_mask_out;
+
+  logic rd_cam_hit;
+  logic [DataW-1:0] rd_cam_data;
+  logic wr_cam_hit;
+
+  logic rd_to_spare;
+  logic wr_to_spare;
+  logic rd_to_main;
+  logic wr_to_main;
+
+  logic [IoW-1:0] ret_io;
+  logic [DataW-1:0] ret_steered;
+  logic [DataW-1:0] ret_data;
+
+  // READY
+  // Test accesses own the macro from the test register until their reads have returned.
+  always_comb begin
+    test_rd_pending = 1'b0;
+    for (int s = 0; s < Lat; s++) test_rd_pending |= rd_pipe_q[s].test;
+  end
+
+  // The port stays closed in reset and in the first cycle after it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  assign test_busy  = test_q.valid || test_rd_pending;
+  assign func_open  = running_q && func_en && (mode == MODE_FUNC) && !test_hold && !test_busy;
+  assign func_rd_go = func_req.rd_valid && func_open;
+  assign func_wr_go = func_req.wr_valid && func_open;
+
+  // TEST PORT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_q <= '0;
+    end else begin
+      test_q.valid <= test_valid && (test_op.rd || test_op.wr);
+      test_q.raw <= (mode == MODE_RAW);
+      test_q.capture <= test_capture;
+      test_q.op <= test_op;
+      if (!test_valid) begin
+        test_q.op.rd  <= 1'b0;
+        test_q.op.wr  <= 1'b0;
+        test_q.op.cmp <= 1'b0;
+      end
+    end
+  end
+
+  // FUNCTIONAL AND TEST MUX
+  // The select comes from the test register, so the functional request only passes one mux level.
+  assign sel_test = test_q.valid;
+
+  for (genvar i = 0; i < IoW; i++) begin : g_be
+    if (i < DataW) begin : g_data
+      assign be_mask[i] = func_req.wr_be[i/8];
+    end else begin : g_spare
+      assign be_mask[i] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (sel_test) begin
+      rd_go = test_q.op.rd;
+      wr_go = test_q.op.wr;
+      rd_bypass = test_q.raw;
+      wr_bypass = test_q.raw;
+      rd_log_addr = MAX_RAW_ADDR_W'(test_q.op.tag.addr[RawAddrW-1:0]);
+      wr_log_addr = MAX_RAW_ADDR_W'(test_q.op.tag.addr[RawAddrW-1:0]);
+      if (test_q.raw) begin
+        wr_data_in = test_q.op.wr_data[IoW-1:0];
+        wr_mask_in = '1;
+      end else begin
+        wr_data_in = IoW'(test_q.op.wr_data[DataW-1:0]);
+        wr_mask_in = IoW'({DataW{1'b1}});
+      end
+    end else begin
+      rd_go = func_rd_go;
+      wr_go = func_wr_go;
+      rd_bypass = 1'b0;
+      wr_bypass = 1'b0;
+      rd_log_addr = MAX_RAW_ADDR_W'(func_req.rd_addr[AddrW-1:0]);
+      wr_log_addr = MAX_RAW_ADDR_W'(func_req.wr_addr[AddrW-1:0]);
+      wr_data_in = IoW'(func_req.wr_data[DataW-1:0]);
+      wr_mask_in = be_mask;
+    end
+  end
+
+  // ADDRESS SCRAMBLE
+  amb_addr_scramble #(
+      .SHAPE(SHAPE)
+  ) u_rd_scramble (
+      .log_addr (rd_log_addr),
+      .spare    (rd_spare),
+      .row      (rd_row),
+      .col      (rd_col),
+      .phys_addr(rd_phys)
+  );
+
+  amb_addr_scramble #(
+      .SHAPE(SHAPE)
+  ) u_wr_scramble (
+      .log_addr (wr_log_addr),
+      .spare    (wr_spare),
+      .row      (wr_row),
+      .col      (wr_col),
+      .phys_addr(wr_phys)
+  );
+
+  // REPAIR STEERING
+  amb_word_cam #(
+      .SHAPE(SHAPE)
+  ) u_word_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .entry_valid(cam_valid),
+      .entry_addr (cam_addr),
+      .rd_lookup  (!rd_bypass),
+      .rd_addr    (MAX_WORD_ADDR_W'(rd_log_addr)),
+      .rd_hit     (rd_cam_hit),
+      .rd_data    (rd_cam_data),
+      .wr_lookup  (!wr_bypass),
+      .wr_en      (wr_go),
+      .wr_addr    (MAX_WORD_ADDR_W'(wr_log_addr)),
+      .wr_data    (wr_data_in[DataW-1:0]),
+      .wr_mask    (wr_mask_in[DataW-1:0]),
+      .wr_hit     (wr_cam_hit)
+  );
+
+  amb_repair_steer #(
+      .SHAPE(SHAPE)
+  ) u_repair_steer (
+      .spare_row_valid(spare_row_valid),
+      .spare_row_addr (spare_row_addr),
+      .io_rd_shift    (io_rd_shift),
+      .io_wr_shift    (io_wr_shift),
+      .rd_bypass      (rd_bypass),
+      .rd_row         (rd_row),
+      .rd_col         (rd_col),
+      .rd_row_hit     (rd_row_hit),
+      .rd_spare_addr  (rd_spare_addr),
+      .wr_bypass      (wr_bypass),
+      .wr_row         (wr_row),
+      .wr_col         (wr_col),
+      .wr_row_hit     (wr_row_hit),
+      .wr_spare_addr  (wr_spare_addr),
+      .wr_data_in     (wr_data_in),
+      .wr_mask_in     (wr_mask_in),
+      .wr_data_out    (wr_data_out),
+      .wr_mask_out    (wr_mask_out),
+      .rd_data_in     (ret_io),
+      .rd_data_out    (ret_steered)
+  );
+
+  // MACRO REQUESTS
+  // A raw access goes by address to the main or spare-row macro. Any other access goes to the
+  // spare-row macro on a row hit, and one at or above the depth touches neither macro.
+  assign rd_to_spare = rd_go && (rd_bypass ? rd_spare : rd_row_hit);
+  assign wr_to_spare = wr_go && (wr_bypass ? wr_spare : wr_row_hit);
+  assign rd_to_main  = rd_go && !rd_spare && (rd_bypass || !rd_row_hit);
+  assign wr_to_main  = wr_go && !wr_spare && (wr_bypass || !wr_row_hit);
+
+  always_comb begin
+    mem_req = '0;
+    mem_req.rd_en = rd_to_main;
+    mem_req.rd_addr = rd_phys;
+    mem_req.wr_en = wr_to_main;
+    mem_req.wr_addr = wr_phys;
+    mem_req.wr_data = MAX_IO_W'(wr_data_out);
+    mem_req.wr_mask = MAX_IO_W'(wr_mask_out);
+
+    spare_req = '0;
+    spare_req.rd_en = rd_to_spare;
+    spare_req.rd_addr = rd_bypass ? rd_phys : MAX_WORD_ADDR_W'(rd_spare_addr);
+    spare_req.wr_en = wr_to_spare;
+    spare_req.wr_addr = wr_bypass ? wr_phys : MAX_WORD_ADDR_W'(wr_spare_addr);
+    spare_req.wr_data = MAX_IO_W'(wr_data_out);
+    spare_req.wr_mask = MAX_IO_W'(wr_mask_out);
+  end
+
+  // READ PIPELINE
+  // Row hit and CAM data are registered here and travel with the read to line up with the macro.
+  always_comb begin
+    rd_pipe_d = '0;
+    rd_pipe_d.func = func_rd_go && !sel_test;
+    rd_pipe_d.test = sel_test && test_q.op.rd;
+    rd_pipe_d.spare = rd_to_spare;
+    rd_pipe_d.raw = rd_bypass;
+    rd_pipe_d.capture = test_q.capture;
+    rd_pipe_d.cmp = sel_test && test_q.op.rd && test_q.op.cmp;
+    rd_pipe_d.cam_hit = rd_cam_hit;
+    rd_pipe_d.cam_data = rd_cam_data;
+    rd_pipe_d.exp_data = test_q.op.exp_data[IoW-1:0];
+    rd_pipe_d.tag = test_q.op.tag;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pipe_q <= '0;
+    end else begin
+      rd_pipe_q[0] <= rd_pipe_d;
+      for (int s = 1; s < Lat; s++) rd_pipe_q[s] <= rd_pipe_q[s-1];
+    end
+  end
+
+  // READ RETURN
+  assign rd_ret   = rd_pipe_q[Lat-1];
+  assign ret_io   = rd_ret.spare ? spare_rsp.rd_data[IoW-1:0] : mem_rsp.rd_data[IoW-1:0];
+  assign ret_data = rd_ret.cam_hit ? rd_ret.cam_data : ret_steered;
+
+  always_comb begin
+    func_rsp = '0;
+    func_rsp.rd_ready = func_open;
+    func_rsp.wr_ready = func_open;
+    func_rsp.rd_valid = rd_ret.func;
+    func_rsp.rd_data = MAX_DATA_W'(ret_data);
+  end
+
+  always_comb begin
+    test_rd = '0;
+    test_rd.cmp = rd_ret.cmp;
+    test_rd.rd_data = rd_ret.raw ? MAX_IO_W'(ret_io) : MAX_IO_W'(ret_data);
+    test_rd.exp_data = MAX_IO_W'(rd_ret.exp_data);
+    test_rd.tag = rd_ret.tag;
+  end
+
+  assign test_rd_valid = rd_ret.test;
+  assign test_rd_raw = rd_ret.raw;
+  assign test_rd_capture = rd_ret.capture;
+
+  // ASSERTIONS
+  // The reset also disables the assertions, which the linter counts as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  if (SHAPE.port == PORT_SP) begin : g_sp_assert
+    assert property (@(posedge clk) disable iff (!rst_n) !(mem_req.rd_en && mem_req.wr_en));
+    assert property (@(posedge clk) disable iff (!rst_n) !(spare_req.rd_en && spare_req.wr_en));
+    assert property (@(posedge clk) disable iff (!rst_n) !(rd_go && wr_go));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (func_rd_go || func_wr_go) |-> (mode == MODE_FUNC) && func_en && !test_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_to_main && rd_to_spare));
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_to_main && wr_to_spare));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_ret.func && rd_ret.test));
+  assert property (@(posedge clk) disable iff (!rst_n) test_valid |-> (mode != MODE_FUNC));
+  assert property (@(posedge clk) disable iff (!rst_n) !(test_valid && test_op.rd && test_op.wr));
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cam_hit |-> wr_go);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

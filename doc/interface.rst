@@ -253,7 +253,8 @@ APB slave
 
 The APB4 slave inserts wait states, and the master must follow ``pready`` in every case:
 
-* a register transfer completes within 8 cycles of its setup phase
+* a register transfer completes within 8 cycles of its setup phase (today every local register
+  answers after exactly one wait state)
 * a collar window read waits for the collar's answer over the link and completes within 40 cycles
 * a transfer that finds a TAP access in progress waits for it to finish first
 * every transfer waits while the core is in reset.
@@ -476,8 +477,10 @@ Bits     Name      Meaning
 =======  ========  ===================================================================
 
 STATUS captured: bits 15:0 are STATUS bits 15:0, bits 21:16 are INT_STATUS bits 5:0, bit 31 is 1
-when the core is out of reset, and the other bits are 0. The fields are a snapshot taken together
-in the core and no more than four TCK periods old at the capture.
+when the core is out of reset, and the other bits are 0. Each bit is synchronized into the TCK
+domain, and a word is taken only when two consecutive TCK samples agree, so the captured word is
+one the core actually held, provided it did not change twice within about two TCK periods. A
+steady value shows within five TCK periods.
 
 Register access protocol
 ~~~~~~~~~~~~~~~~~~~~~~~~

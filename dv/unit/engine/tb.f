@@ -1,0 +1,2 @@
+amb_engine_harness.sv
+amb_engine_tb.sv

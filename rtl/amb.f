@@ -3,6 +3,5 @@
 -F hub/access.f
 -F hub/sched.f
 -F hub/hub.f
--F collar/engine.f
 -F collar/collar.f
 amb_top.sv

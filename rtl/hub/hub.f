@@ -1,0 +1,2 @@
+amb_fail_fifo.sv
+amb_hub.sv

@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Builds and runs the failure FIFO unit testbench over collar counts and depths.
+set -u -o pipefail
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+out=${BUILD_DIR:-$root/build}/unit_fifo
+status=0
+# Each line: collars, depth, seed
+for config in "16 64 1" "64 64 2" "1 64 3" "5 8 4"; do
+  read -r collars depth seed <<<"$config"
+  dir="$out/n${collars}_d${depth}"
+  mkdir -p "$dir"
+  # The testbench forces the overflow count, which Verilator reports as a second driver.
+  if ! verilator --binary --timing --assert -Wno-MULTIDRIVEN --top-module tb_amb_fail_fifo \
+    -GNUM_COLLARS="$collars" -GDEPTH="$depth" -GSEED="$seed" -F "$here/fifo.f" \
+    --build-jobs 2 -Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
+    echo "FAIL fifo unit $collars collars depth $depth: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+    status=1
+    continue
+  fi
+  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1
+  if grep -q "^TEST PASSED" "$dir/run.log"; then
+    echo "PASS fifo unit $collars collars depth $depth"
+  else
+    echo "FAIL fifo unit $collars collars depth $depth: $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
+    status=1
+  fi
+done
+exit $status

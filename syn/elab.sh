@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# Yosys elaboration of the whole design per build, failing on latches, loops and bad drivers.
+set -u -o pipefail
+cd "$(dirname "$0")/.."
+
+BUILDS="${BUILDS:-0 1 2 3 4}"
+BUILD_DIR="${BUILD_DIR:-build}"
+log_dir="$BUILD_DIR/elab"
+mkdir -p "$log_dir"
+
+# Assertions are checked in simulation, because read_slang takes only single-expression properties.
+# read_slang turns an inferred latch into a loop through a multiplexer, so the loop checks find it.
+# A variable that nothing assigns reads as x here, and lint reports it instead.
+status=0
+for build in $BUILDS; do
+  log="$log_dir/yosys_$build.log"
+  script="read_slang --ignore-assertions --top amb_top -G BUILD=$build -F rtl/amb.f
+hierarchy -check -top amb_top
+proc
+flatten
+opt_clean
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+scc -select
+select -assert-none %
+select -clear
+check -nolatches -assert
+stat"
+  if yosys -q -l "$log" -p "$script" >/dev/null 2>&1; then
+    echo "PASS elab build $build"
+  else
+    echo "FAIL elab build $build (log: $log)"
+    grep -E 'ERROR|[Ee]rror:|Latch inferred|logic loop|conflicting drivers|has no driver|Found [1-9][0-9]* SCCs\.' "$log" |
+      head -n 20
+    status=1
+  fi
+done
+
+exit "$status"

@@ -1,0 +1,668 @@
+// Test scheduler: group widths, first-fit slot allocation under the toggle budget, timeouts and key-on.
+module amb_scheduler
+  import amb_pkg::*;
+#(
+    parameter amb_cfg_t CFG = amb_build(0),
+    localparam int unsigned N = int'(CFG.num_collars)
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            fuse_done,
+    input  logic                                            keyon_req,
+    // Commands and configuration
+    input  amb_run_cfg_t                                    run_cfg,
+    input  logic                                            cmd_run,
+    input  logic                                            cmd_abort,
+    input  logic                                            cmd_keyon,
+    input  logic         [ USER_PROGS-1:0][STORE_IDX_W-1:0] prog_base,
+    input  logic         [ USER_PROGS-1:0][ ELEM_IDX_W-1:0] prog_last,
+    input  logic                                            prog_wr_en,
+    input  logic         [STORE_IDX_W-1:0]                  prog_wr_idx,
+    input  logic                                            prog_wr_hi,
+    input  logic         [           31:0]                  prog_wr_data,
+    input  logic         [STORE_IDX_W-1:0]                  prog_rd_idx,
+    output logic         [           31:0]                  prog_rd_lo,
+    output logic         [           31:0]                  prog_rd_hi,
+    // Status
+    output logic                                            sched_busy,
+    output amb_gstate_e  [ MAX_GROUPS-1:0]                  group_state,
+    output logic         [ MAX_GROUPS-1:0][           31:0] group_cycles,
+    output logic                                            run_done,
+    output logic                                            run_pass,
+    output logic         [MAX_COLLARS-1:0]                  collar_done,
+    output logic         [MAX_COLLARS-1:0]                  collar_fail,
+    output logic                                            keyon_active,
+    output logic                                            keyon_done,
+    output logic                                            keyon_pass,
+    output logic         [           31:0]                  run_cycles,
+    output logic         [           31:0]                  keyon_cycles,
+    output logic                                            evt_timeout,
+    output logic                                            evt_over_budget,
+    // Collar links
+    output amb_cmd_t     [          N-1:0]                  sched_cmd,
+    input  amb_rsp_t     [          N-1:0]                  sched_rsp
+);
+
+  localparam int unsigned Slots = int'(CFG.num_slots);
+  localparam int unsigned Groups = int'(CFG.num_groups);
+  localparam int unsigned LinkStages = int'(CFG.link_stages);
+  localparam int unsigned ChunkSize = 4;  // collars summed per cycle
+  localparam int unsigned Chunks = (N + ChunkSize - 1) / ChunkSize;
+  localparam int unsigned ChunkW = clog2u(Chunks + 1);
+  localparam int unsigned IoW = 8;
+
+  localparam amb_run_param_t KeyonParam = '{
+      hammer_count: 16'd16,
+      pause_cycles: 24'd1024,
+      walk_base: '0
+  };
+
+  typedef logic [MAX_COLLARS-1:0][IoW-1:0] io_table_t;
+
+  // Elaboration-time helper, reads the shape table only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic io_table_t io_widths(input amb_cfg_t cfg);
+    io_table_t t;
+    t = '0;
+    for (int c = 0; c < int'(cfg.num_collars); c++) t[c] = IoW'(shape_io_w(cfg.shape[c]));
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam io_table_t IoWidth = io_widths(CFG);
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE  = 2'd0,
+    PHASE_WIDTH = 2'd1,
+    PHASE_CHECK = 2'd2,
+    PHASE_SCHED = 2'd3
+  } phase_e;
+
+  // STATE
+  phase_e                                           phase_q;
+  logic                                             keyon_run_q;
+  logic                                             abort_q;
+  logic                                             fuse_seen_q;
+  logic                                             keyon_pending_q;
+  logic                                             keyon_active_q;
+  logic                                             keyon_done_q;
+  logic                                             keyon_pass_q;
+  logic                                             func_en_q;
+  logic                                             run_done_q;
+  logic                                             run_pass_q;
+  logic                                             evt_timeout_q;
+  logic                                             evt_over_budget_q;
+  logic           [           31:0]                 run_count_q;
+  logic           [           31:0]                 run_cycles_q;
+  logic           [           31:0]                 keyon_cycles_q;
+  logic           [   BUDGET_W-1:0]                 budget_q;
+  logic           [   BUDGET_W-1:0]                 budget_free_q;
+  amb_gstate_e    [ MAX_GROUPS-1:0]                 gstate_q;
+  logic           [ MAX_GROUPS-1:0][  BUDGET_W-1:0] width_q;
+  logic           [ MAX_GROUPS-1:0][ SLOT_ID_W-1:0] group_slot_q;
+  logic           [ MAX_GROUPS-1:0][          31:0] group_cycles_q;
+  logic           [     ChunkW-1:0]                 chunk_q;
+  logic                                             chunk_valid_q;
+  logic           [  ChunkSize-1:0][GROUP_ID_W-1:0] chunk_group_q;
+  logic           [  ChunkSize-1:0][       IoW-1:0] chunk_width_q;
+  logic                                             choice_valid_q;
+  logic           [ GROUP_ID_W-1:0]                 choice_group_q;
+  logic           [  SLOT_ID_W-1:0]                 choice_slot_q;
+  logic           [  MAX_SLOTS-1:0]                 slot_busy_q;
+  logic           [  MAX_SLOTS-1:0][GROUP_ID_W-1:0] slot_group_q;
+  logic           [  MAX_SLOTS-1:0][  BUDGET_W-1:0] slot_width_q;
+  logic           [  MAX_SLOTS-1:0][ TIMEOUT_W-1:0] slot_timeout_q;
+  logic           [  MAX_SLOTS-1:0][ TIMEOUT_W-1:0] slot_timer_q;
+  logic           [  MAX_SLOTS-1:0]                 slot_timed_out_q;
+  logic           [  MAX_SLOTS-1:0]                 slot_timer_hit_q;
+  logic           [  MAX_SLOTS-1:0][          31:0] slot_cycles_q;
+  logic           [          N-1:0][ SLOT_ID_W-1:0] collar_slot_q;
+  amb_mode_e      [          N-1:0]                 collar_mode_q;
+  logic           [          N-1:0]                 collar_diag_q;
+  logic           [MAX_COLLARS-1:0]                 collar_done_q;
+  logic           [MAX_COLLARS-1:0]                 collar_fail_q;
+
+  // SLOT SIGNALS
+  logic           [  MAX_SLOTS-1:0]                 seq_launch;
+  logic           [      Slots-1:0]                 seq_abort;
+  logic           [  MAX_SLOTS-1:0]                 seq_release;
+  logic           [  MAX_SLOTS-1:0]                 seq_running;
+  logic           [  MAX_SLOTS-1:0]                 seq_finished;
+  logic           [  MAX_SLOTS-1:0]                 seq_aborted;
+  logic           [  MAX_SLOTS-1:0]                 seq_fail;
+  logic           [  MAX_SLOTS-1:0]                 seq_stalled;
+  logic           [  MAX_SLOTS-1:0][         N-1:0] seq_member;
+  logic           [  MAX_SLOTS-1:0]                 seq_start;
+  logic           [  MAX_SLOTS-1:0]                 seq_abort_run;
+  logic           [  MAX_SLOTS-1:0][         N-1:0] seq_elem_valid;
+  logic           [  MAX_SLOTS-1:0]                 seq_elem_last;
+  amb_elem_t      [  MAX_SLOTS-1:0]                 seq_elem;
+  logic           [      Slots-1:0]                 fetch_req;
+  logic           [      Slots-1:0][ PROG_ID_W-1:0] fetch_prog;
+  logic           [      Slots-1:0][ELEM_IDX_W-1:0] fetch_elem;
+  logic           [      Slots-1:0]                 fetch_gnt;
+  logic           [      Slots-1:0]                 fetch_valid;
+  amb_elem_t                                        fetch_data;
+  logic           [ ELEM_IDX_W-1:0]                 launch_last;
+  logic           [          N-1:0]                 launch_member;
+
+  // ACTIVE CONFIGURATION
+  // A key-on run uses the default group of every collar and March C- in repaired mode.
+  amb_group_cfg_t [ MAX_GROUPS-1:0]                 group_cfg;
+  logic           [MAX_COLLARS-1:0][GROUP_ID_W-1:0] collar_group;
+  amb_run_param_t                                   run_param;
+
+  always_comb begin
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      if (keyon_run_q) begin
+        group_cfg[g].enable = (g < Groups);
+        group_cfg[g].prog = PROG_MARCH_CM;
+        group_cfg[g].mode = MODE_REPAIRED;
+        group_cfg[g].diag = 1'b0;
+        group_cfg[g].timeout = '0;
+      end else begin
+        group_cfg[g] = run_cfg.group[g];
+      end
+    end
+    collar_group = '0;
+    for (int c = 0; c < N; c++) begin
+      collar_group[c] = keyon_run_q ? CFG.shape[c].group : run_cfg.collar_group[c];
+    end
+    run_param = keyon_run_q ? KeyonParam : run_cfg.param;
+  end
+
+  // RUN START
+  logic strap_hit;
+  logic keyon_want;
+  logic start_run;
+  logic start_keyon;
+  logic start_any;
+  logic keyon_pending_next;
+  logic keyon_active_next;
+  logic abort_now;
+  logic finish_now;
+  logic [MAX_GROUPS-1:0] start_enable;
+
+  assign strap_hit = fuse_done && !fuse_seen_q && keyon_req;
+  assign keyon_want = keyon_pending_q || strap_hit;
+  assign start_run = (phase_q == PHASE_IDLE) && cmd_run;
+  assign start_keyon = (phase_q == PHASE_IDLE) && !cmd_run
+      && (cmd_keyon || (fuse_done && keyon_want));
+  assign start_any = start_run || start_keyon;
+  assign keyon_pending_next = keyon_want && !start_keyon;
+  assign keyon_active_next = start_keyon || (keyon_active_q && !(finish_now && keyon_run_q));
+  assign abort_now = (phase_q != PHASE_IDLE) && (cmd_abort || abort_q);
+
+  always_comb begin
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      start_enable[g] = start_keyon ? (g < Groups) : run_cfg.group[g].enable;
+    end
+  end
+
+  // GROUP WIDTH CHUNKS
+  logic [MAX_GROUPS-1:0][BUDGET_W-1:0] chunk_sum;
+
+  always_comb begin
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      chunk_sum[g] = '0;
+      for (int j = 0; j < ChunkSize; j++) begin
+        if (chunk_group_q[j] == GROUP_ID_W'(g)) chunk_sum[g] += BUDGET_W'(chunk_width_q[j]);
+      end
+    end
+  end
+
+  // FIRST-FIT CHOICE
+  logic [MAX_GROUPS-1:0] fits;
+  logic [MAX_SLOTS-1:0] slot_free;
+  logic choose_now;
+  logic [GROUP_ID_W-1:0] fit_group;
+  logic [SLOT_ID_W-1:0] free_slot;
+  logic launch_fire;
+
+  always_comb begin
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      fits[g] = (gstate_q[g] == GSTATE_PENDING) && (width_q[g] <= budget_free_q);
+    end
+    for (int s = 0; s < MAX_SLOTS; s++) slot_free[s] = (s < Slots) && !slot_busy_q[s];
+    fit_group = '0;
+    for (int g = MAX_GROUPS - 1; g >= 0; g--) if (fits[g]) fit_group = GROUP_ID_W'(g);
+    free_slot = '0;
+    for (int s = MAX_SLOTS - 1; s >= 0; s--) if (slot_free[s]) free_slot = SLOT_ID_W'(s);
+  end
+
+  assign choose_now = (phase_q == PHASE_SCHED) && !choice_valid_q && !abort_now && (|fits)
+      && (|slot_free);
+  assign launch_fire = choice_valid_q && !abort_now;
+
+  always_comb begin
+    for (int c = 0; c < N; c++) launch_member[c] = (collar_group[c] == choice_group_q);
+  end
+
+  // RETIRE
+  // One finished slot is retired per cycle, the lowest-numbered first.
+  logic retire_any;
+  logic [SLOT_ID_W-1:0] retire_slot;
+  logic [GROUP_ID_W-1:0] retire_group;
+  amb_gstate_e retire_state;
+
+  always_comb begin
+    retire_any  = 1'b0;
+    retire_slot = '0;
+    for (int s = MAX_SLOTS - 1; s >= 0; s--) begin
+      if (slot_busy_q[s] && seq_finished[s]) begin
+        retire_any  = 1'b1;
+        retire_slot = SLOT_ID_W'(s);
+      end
+    end
+    retire_group = slot_group_q[retire_slot];
+    if (seq_aborted[retire_slot]) begin
+      retire_state = slot_timed_out_q[retire_slot] ? GSTATE_TIMEOUT : GSTATE_ABORTED;
+    end else begin
+      retire_state = seq_fail[retire_slot] ? GSTATE_FAIL : GSTATE_PASS;
+    end
+  end
+
+  // TIMEOUT
+  logic [MAX_SLOTS-1:0] expire;
+
+  always_comb begin
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      expire[s] = slot_busy_q[s] && seq_running[s] && slot_timer_hit_q[s];
+      seq_launch[s] = launch_fire && (choice_slot_q == SLOT_ID_W'(s));
+      seq_release[s] = retire_any && (retire_slot == SLOT_ID_W'(s));
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      seq_abort[s] = slot_busy_q[s] && seq_running[s] && (expire[s] || cmd_abort);
+    end
+  end
+
+  // RUN END
+  logic any_pending;
+  logic run_clean;
+
+  always_comb begin
+    any_pending = 1'b0;
+    run_clean   = 1'b1;
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      if (gstate_q[g] == GSTATE_PENDING) any_pending = 1'b1;
+      if ((gstate_q[g] == GSTATE_FAIL) || (gstate_q[g] == GSTATE_TIMEOUT)
+          || (gstate_q[g] == GSTATE_SKIPPED) || (gstate_q[g] == GSTATE_ABORTED)) begin
+        run_clean = 1'b0;
+      end
+    end
+  end
+
+  assign finish_now = (phase_q == PHASE_SCHED) && !any_pending && !(|slot_busy_q)
+      && !choice_valid_q;
+
+  // RUN CONTROL
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= PHASE_IDLE;
+      keyon_run_q <= 1'b0;
+      abort_q <= 1'b0;
+      fuse_seen_q <= 1'b0;
+      keyon_pending_q <= 1'b0;
+      keyon_active_q <= 1'b0;
+      keyon_done_q <= 1'b0;
+      keyon_pass_q <= 1'b0;
+      func_en_q <= 1'b0;
+      run_done_q <= 1'b0;
+      run_pass_q <= 1'b0;
+      run_count_q <= '0;
+      run_cycles_q <= '0;
+      keyon_cycles_q <= '0;
+      budget_q <= '0;
+      chunk_q <= '0;
+      chunk_valid_q <= 1'b0;
+      chunk_group_q <= '0;
+      chunk_width_q <= '0;
+      evt_over_budget_q <= 1'b0;
+    end else begin
+      fuse_seen_q <= fuse_seen_q || fuse_done;
+      keyon_pending_q <= keyon_pending_next;
+      keyon_active_q <= keyon_active_next;
+      func_en_q <= fuse_done && !keyon_pending_next && !keyon_active_next;
+      run_done_q <= 1'b0;
+      evt_over_budget_q <= 1'b0;
+      if (phase_q != PHASE_IDLE) run_count_q <= run_count_q + 1'b1;
+      if (abort_now) abort_q <= 1'b1;
+      chunk_valid_q <= 1'b0;
+
+      case (phase_q)
+        PHASE_IDLE: begin
+          if (start_any) begin
+            phase_q <= PHASE_WIDTH;
+            keyon_run_q <= start_keyon;
+            abort_q <= 1'b0;
+            run_count_q <= 32'd1;
+            budget_q <= start_keyon ? CFG.toggle_budget : run_cfg.toggle_budget;
+            chunk_q <= '0;
+            if (start_keyon) begin
+              keyon_done_q <= 1'b0;
+              keyon_pass_q <= 1'b0;
+            end
+          end
+        end
+        PHASE_WIDTH: begin
+          if (chunk_q == ChunkW'(Chunks)) begin
+            phase_q <= PHASE_CHECK;
+          end else begin
+            chunk_q <= chunk_q + 1'b1;
+            chunk_valid_q <= 1'b1;
+            for (int j = 0; j < ChunkSize; j++) begin
+              chunk_group_q[j] <= collar_group[ChunkSize*int'(chunk_q)+j];
+              chunk_width_q[j] <= IoWidth[ChunkSize*int'(chunk_q)+j];
+            end
+          end
+        end
+        PHASE_CHECK: begin
+          phase_q <= PHASE_SCHED;
+          for (int g = 0; g < MAX_GROUPS; g++) begin
+            if ((gstate_q[g] == GSTATE_PENDING) && (width_q[g] > budget_q) && !abort_now) begin
+              evt_over_budget_q <= 1'b1;
+            end
+          end
+        end
+        default: begin
+          if (finish_now) begin
+            phase_q <= PHASE_IDLE;
+            run_done_q <= 1'b1;
+            run_pass_q <= run_clean;
+            if (keyon_run_q) begin
+              keyon_done_q   <= 1'b1;
+              keyon_pass_q   <= run_clean;
+              keyon_cycles_q <= run_count_q + 1'b1;
+            end else begin
+              run_cycles_q <= run_count_q + 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // GROUP TABLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gstate_q <= {MAX_GROUPS{GSTATE_IDLE}};
+      width_q <= '0;
+      group_slot_q <= '0;
+      group_cycles_q <= '0;
+    end else begin
+      if (start_any) begin
+        for (int g = 0; g < MAX_GROUPS; g++) begin
+          gstate_q[g] <= start_enable[g] ? GSTATE_PENDING : GSTATE_IDLE;
+        end
+        width_q <= '0;
+        group_cycles_q <= '0;
+      end else begin
+        if (chunk_valid_q) begin
+          for (int g = 0; g < MAX_GROUPS; g++) width_q[g] <= width_q[g] + chunk_sum[g];
+        end
+        for (int g = 0; g < MAX_GROUPS; g++) begin
+          if (gstate_q[g] == GSTATE_PENDING) begin
+            if (abort_now) begin
+              gstate_q[g] <= GSTATE_ABORTED;
+            end else if (phase_q == PHASE_CHECK) begin
+              if (width_q[g] == '0) gstate_q[g] <= GSTATE_IDLE;
+              else if (width_q[g] > budget_q) gstate_q[g] <= GSTATE_SKIPPED;
+            end
+          end
+        end
+        if (launch_fire) begin
+          gstate_q[choice_group_q] <= GSTATE_RUNNING;
+          group_slot_q[choice_group_q] <= choice_slot_q;
+        end
+        if (retire_any) begin
+          gstate_q[retire_group] <= retire_state;
+          group_cycles_q[retire_group] <= slot_cycles_q[retire_slot];
+        end
+      end
+    end
+  end
+
+  // SLOTS AND BUDGET
+  logic [BUDGET_W-1:0] launch_width;
+  logic [BUDGET_W-1:0] retire_width;
+
+  assign launch_width = launch_fire ? width_q[choice_group_q] : '0;
+  assign retire_width = retire_any ? slot_width_q[retire_slot] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choice_valid_q <= 1'b0;
+      choice_group_q <= '0;
+      choice_slot_q <= '0;
+      budget_free_q <= '0;
+      slot_busy_q <= '0;
+      slot_group_q <= '0;
+      slot_width_q <= '0;
+      slot_timeout_q <= '0;
+      slot_timer_q <= '0;
+      slot_timed_out_q <= '0;
+      slot_timer_hit_q <= '0;
+      slot_cycles_q <= '0;
+      evt_timeout_q <= 1'b0;
+    end else begin
+      choice_valid_q <= choose_now;
+      if (choose_now) begin
+        choice_group_q <= fit_group;
+        choice_slot_q  <= free_slot;
+      end
+      evt_timeout_q <= |expire;
+
+      if (start_any) begin
+        budget_free_q <= start_keyon ? CFG.toggle_budget : run_cfg.toggle_budget;
+      end else begin
+        budget_free_q <= budget_free_q - launch_width + retire_width;
+      end
+
+      for (int s = 0; s < MAX_SLOTS; s++) begin
+        // The compare is registered, so the abort leaves one cycle after the count is reached.
+        slot_timer_hit_q[s] <= slot_busy_q[s] && (slot_timeout_q[s] != '0)
+            && (slot_timer_q[s] >= slot_timeout_q[s]);
+        if (slot_busy_q[s]) begin
+          slot_cycles_q[s] <= slot_cycles_q[s] + 1'b1;
+          if (seq_running[s] && !seq_stalled[s]) slot_timer_q[s] <= slot_timer_q[s] + 1'b1;
+          if (expire[s]) slot_timed_out_q[s] <= 1'b1;
+        end
+        if (seq_launch[s]) begin
+          slot_busy_q[s] <= 1'b1;
+          slot_group_q[s] <= choice_group_q;
+          slot_width_q[s] <= width_q[choice_group_q];
+          slot_timeout_q[s] <= group_cfg[choice_group_q].timeout;
+          slot_timer_q[s] <= '0;
+          slot_timed_out_q[s] <= 1'b0;
+          slot_timer_hit_q[s] <= 1'b0;
+          slot_cycles_q[s] <= 32'd1;
+        end
+        if (seq_release[s]) slot_busy_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  // COLLAR ROUTING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collar_slot_q <= '0;
+      collar_mode_q <= {N{MODE_FUNC}};
+      collar_diag_q <= '0;
+      collar_done_q <= '0;
+      collar_fail_q <= '0;
+    end else begin
+      if (start_any) begin
+        collar_done_q <= '0;
+        collar_fail_q <= '0;
+      end
+      for (int c = 0; c < N; c++) begin
+        if (retire_any && seq_member[retire_slot][c]) begin
+          collar_mode_q[c] <= MODE_FUNC;
+          collar_diag_q[c] <= 1'b0;
+          collar_done_q[c] <= sched_rsp[c].done;
+          collar_fail_q[c] <= sched_rsp[c].fail;
+        end
+        if (launch_fire && launch_member[c]) begin
+          collar_slot_q[c] <= choice_slot_q;
+          collar_mode_q[c] <= group_cfg[choice_group_q].mode;
+          collar_diag_q[c] <= group_cfg[choice_group_q].diag;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N; c++) begin
+      sched_cmd[c] = '0;
+      sched_cmd[c].mode = collar_mode_q[c];
+      sched_cmd[c].func_en = func_en_q;
+      sched_cmd[c].diag = collar_diag_q[c];
+      sched_cmd[c].start = seq_start[collar_slot_q[c]] && seq_member[collar_slot_q[c]][c];
+      sched_cmd[c].abort_run = seq_abort_run[collar_slot_q[c]] && seq_member[collar_slot_q[c]][c];
+      sched_cmd[c].elem_valid = seq_elem_valid[collar_slot_q[c]][c];
+      sched_cmd[c].elem_last = seq_elem_last[collar_slot_q[c]];
+      sched_cmd[c].elem = seq_elem[collar_slot_q[c]];
+      sched_cmd[c].param = run_param;
+    end
+  end
+
+  // SEQUENCER SLOTS
+  for (genvar s = 0; s < MAX_SLOTS; s++) begin : g_slot
+    if (s < Slots) begin : g_used
+      amb_march_seq #(
+          .NUM_COLLARS(N),
+          .LINK_STAGES(LinkStages)
+      ) u_seq (
+          .clk(clk),
+          .rst_n(rst_n),
+          .launch(seq_launch[s]),
+          .launch_member(launch_member),
+          .launch_prog(group_cfg[choice_group_q].prog),
+          .launch_last(launch_last),
+          .abort_group(seq_abort[s]),
+          .release_slot(seq_release[s]),
+          .running(seq_running[s]),
+          .finished(seq_finished[s]),
+          .aborted(seq_aborted[s]),
+          .group_fail(seq_fail[s]),
+          .any_stalled(seq_stalled[s]),
+          .member(seq_member[s]),
+          .cmd_start(seq_start[s]),
+          .cmd_abort(seq_abort_run[s]),
+          .cmd_elem_valid(seq_elem_valid[s]),
+          .cmd_elem_last(seq_elem_last[s]),
+          .cmd_elem(seq_elem[s]),
+          .rsp(sched_rsp),
+          .fetch_req(fetch_req[s]),
+          .fetch_prog(fetch_prog[s]),
+          .fetch_elem(fetch_elem[s]),
+          .fetch_gnt(fetch_gnt[s]),
+          .fetch_valid(fetch_valid[s]),
+          .fetch_data(fetch_data)
+      );
+    end else begin : g_unused
+      assign seq_running[s] = 1'b0;
+      assign seq_finished[s] = 1'b0;
+      assign seq_aborted[s] = 1'b0;
+      assign seq_fail[s] = 1'b0;
+      assign seq_stalled[s] = 1'b0;
+      assign seq_member[s] = '0;
+      assign seq_start[s] = 1'b0;
+      assign seq_abort_run[s] = 1'b0;
+      assign seq_elem_valid[s] = '0;
+      assign seq_elem_last[s] = 1'b0;
+      assign seq_elem[s] = '0;
+    end
+  end
+
+  // PROGRAM STORE
+  amb_prog_store #(
+      .NUM_SLOTS(Slots)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .prog_wr_en(prog_wr_en),
+      .prog_wr_idx(prog_wr_idx),
+      .prog_wr_hi(prog_wr_hi),
+      .prog_wr_data(prog_wr_data),
+      .prog_rd_idx(prog_rd_idx),
+      .prog_rd_lo(prog_rd_lo),
+      .prog_rd_hi(prog_rd_hi),
+      .prog_base(prog_base),
+      .prog_last(prog_last),
+      .info_prog(group_cfg[choice_group_q].prog),
+      .info_last(launch_last),
+      .fetch_req(fetch_req),
+      .fetch_prog(fetch_prog),
+      .fetch_elem(fetch_elem),
+      .fetch_gnt(fetch_gnt),
+      .fetch_valid(fetch_valid),
+      .fetch_data(fetch_data)
+  );
+
+  // OUTPUTS
+  assign sched_busy = (phase_q != PHASE_IDLE);
+  assign group_state = gstate_q;
+  assign group_cycles = group_cycles_q;
+  assign run_done = run_done_q;
+  assign run_pass = run_pass_q;
+  assign collar_done = collar_done_q;
+  assign collar_fail = collar_fail_q;
+  assign keyon_active = keyon_active_q;
+  assign keyon_done = keyon_done_q;
+  assign keyon_pass = keyon_pass_q;
+  assign run_cycles = run_cycles_q;
+  assign keyon_cycles = keyon_cycles_q;
+  assign evt_timeout = evt_timeout_q;
+  assign evt_over_budget = evt_over_budget_q;
+
+  // ASSERTIONS
+  logic [BUDGET_W-1:0] budget_in_use;
+
+  always_comb begin
+    budget_in_use = '0;
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      if (slot_busy_q[s]) budget_in_use += slot_width_q[s];
+    end
+  end
+
+  initial begin
+    assert (cfg_ok(CFG))
+    else $fatal(1, "amb_scheduler: configuration out of range");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) budget_in_use <= budget_q)
+  else $error("amb_scheduler: budget in use exceeds the toggle budget");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phase_q == PHASE_SCHED) |-> budget_in_use + budget_free_q == budget_q)
+  else $error("amb_scheduler: free budget out of step with the running groups");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_fire |-> gstate_q[choice_group_q] == GSTATE_PENDING)
+  else $error("amb_scheduler: group started twice in one run");
+
+  assert property (@(posedge clk) disable iff (!rst_n) launch_fire |-> !slot_busy_q[choice_slot_q])
+  else $error("amb_scheduler: group started on a busy slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_fire |-> width_q[choice_group_q] <= budget_free_q)
+  else $error("amb_scheduler: group started beyond the free budget");
+
+  for (genvar g = 0; g < MAX_GROUPS; g++) begin : g_group_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (gstate_q[g] == GSTATE_RUNNING) |->
+        slot_busy_q[group_slot_q[g]] && (slot_group_q[group_slot_q[g]] == GROUP_ID_W'(g)))
+    else $error("amb_scheduler: running group %0d holds no slot", g);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) sched_busy |-> !cmd_run && !cmd_keyon)
+  else $error("amb_scheduler: command accepted while busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n) keyon_active_q |-> !func_en_q)
+  else $error("amb_scheduler: functional traffic enabled during key-on");
+
+endmodule

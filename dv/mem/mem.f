@@ -1,0 +1,2 @@
+amb_sram_model.sv
+amb_fuse_model.sv

@@ -1,0 +1,2 @@
++incdir+.
+amb_model_pkg.sv

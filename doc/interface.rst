@@ -633,9 +633,10 @@ cycles.
 Address orders and modes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The address mode and ``col_fast`` give the up sequence ``s(0)`` to ``s(N-1)``, which visits every
-address below ``N`` exactly once with no idle cycle. Up runs it from ``s(0)``, down runs the exact
-reverse, and either runs up. Let ``rows = N / mux`` (spare rows included in raw mode) and
+The address mode and ``col_fast`` give the up sequence ``s(0)`` to ``s(L-1)``. In every mode but
+walking it visits every address below ``N`` exactly once, so ``L = N``. Up runs it from ``s(0)``,
+down runs the exact reverse, and either runs up. Consecutive addresses follow each other with no
+idle cycle in every mode. Let ``rows = N / mux`` (spare rows included in raw mode) and
 ``n = clog2(N)``. The logical address is ``{row, mux select}`` with the mux select in the low bits,
 and ``col_fast`` chooses which field steps first through the map ``M``:
 
@@ -653,7 +654,79 @@ With ``mux`` 1 both maps are the identity. The modes:
   ``N`` are skipped without an idle cycle.
 * Complement: ``k(2j) = j`` and ``k(2j+1) = N - 1 - j`` for ``j < N / 2``, then ``(N - 1) / 2`` last
   when ``N`` is odd, and ``s(i) = M(k(i))``.
-* LFSR and walking: see `Features not built yet`_. Until they are built, both run as binary.
+* LFSR: see `LFSR order`_.
+* Walking: see `Walking order`_.
+
+LFSR order
+''''''''''
+
+The LFSR mode uses a Fibonacci register of width ``n`` (6 to 17, because ``N`` runs from 64 to
+65,568) with one tap mask per width, taken from the table below. A state ``x`` steps to
+
+``next(x) = ((2x) mod 2^n) OR f(x)``, with ``f(x) = parity(x AND mask) XOR z(x)``,
+
+where ``z(x)`` is 1 when bits ``n-2`` to 0 of ``x`` are all 0. Without ``z`` the register runs
+through the ``2^n - 1`` nonzero states. The ``z`` term splices the all-zero state in after
+``2^(n-1)``, so ``next`` steps through all ``2^n`` values, from 0 to 1, 2, 4 and on, and the last
+value before 0 comes round again is ``2^(n-1)``. The up sequence runs these ``2^n`` values from 0
+and keeps those below ``N``, in that order. Down is the exact reverse, from ``2^(n-1)`` back to 0.
+LFSR addresses are logical addresses as they stand: ``M`` is not applied and ``col_fast`` is
+ignored.
+
+======  ===================  ==========  ==============================
+Width   Taps                 Mask        Feedback polynomial
+======  ===================  ==========  ==============================
+6       6, 5                 0x30        x^6 + x^5 + 1
+7       7, 6                 0x60        x^7 + x^6 + 1
+8       8, 6, 5, 4           0xB8        x^8 + x^6 + x^5 + x^4 + 1
+9       9, 5                 0x110       x^9 + x^5 + 1
+10      10, 7                0x240       x^10 + x^7 + 1
+11      11, 9                0x500       x^11 + x^9 + 1
+12      12, 6, 4, 1          0x829       x^12 + x^6 + x^4 + x + 1
+13      13, 4, 3, 1          0x100D      x^13 + x^4 + x^3 + x + 1
+14      14, 5, 3, 1          0x2015      x^14 + x^5 + x^3 + x + 1
+15      15, 14               0x6000      x^15 + x^14 + 1
+16      16, 15, 13, 4        0xD008      x^16 + x^15 + x^13 + x^4 + 1
+17      17, 14               0x12000     x^17 + x^14 + 1
+======  ===================  ==========  ==============================
+
+Tap ``t`` is bit ``t - 1`` of the state, so the mask has bit ``t - 1`` set for each tap. Every
+polynomial of the table is primitive: without ``z`` each register returns to a nonzero start
+state after exactly ``2^n - 1`` steps.
+
+Out-of-range states are skipped without an idle cycle. The generator steps four states per cycle
+and queues the in-range ones in a 16-entry prefetch queue, from which one address per cycle is
+taken, and it writes a new batch of four only while at most 12 entries are queued. For the queue,
+what matters is the shortfall of a window: the number of cycles in it minus the in-range states
+among the window's four states per cycle. The worst shortfall over every window of the exact up
+and down sequences, for every ``N`` from 64 to 65,568, is 4 addresses, at ``N`` from 65,537 to
+65,568. Because the shortfall can only fall as ``N`` grows within one width, the smallest ``N`` of
+each width sets that width's worst case. Once the generator has paused with more than 12 entries
+queued, the queue can fall by at most 4 before the next pause, so it never runs dry. The queue is
+therefore 16 entries for every shape, and it is not sized per shape.
+
+An element that starts on a nearly empty queue, after a program start or after an element of one
+access per address, is bounded by the shortfall of the windows that begin with it. That shortfall
+is 0 in every width except 15, where the down sequence opens with ``2^14`` and a run of out-of-range
+states. An LFSR element of width 15 therefore takes its first address only once three of its
+addresses are queued. This adds up to 4 idle cycles before the element in that case, within the
+element turnaround limit, and none elsewhere.
+
+Walking order
+'''''''''''''
+
+Walking tests decoder delay faults by pairing a base address with the addresses one address line
+away. The base ``b`` is WALK_BASE when that is below ``N``, and 0 otherwise. With ``P`` the number of
+address lines ``j = 1, 2, ...`` for which ``b + 2^(j-1) < N`` (the bit length of ``N - 1 - b``), the up
+sequence is
+
+``b, b + 1, b, b + 2, b, b + 4, ..., b, b + 2^(P-1)``
+
+of length ``L = 2P``. When ``b`` is ``N - 1``, ``P`` is 0 and the sequence is the single address
+``b``. Down is the exact reverse, so it starts on the last partner and ends on the base. ``M`` is not
+applied and ``col_fast`` is ignored. Walking is the one mode that does not visit every address once:
+it visits the base once per pair and each partner once, and each visit runs every operation of the
+element.
 
 Data backgrounds
 ~~~~~~~~~~~~~~~~
@@ -669,12 +742,17 @@ solid          0
 checkerboard   ``r[0] XOR col[0]``
 row stripe     ``r[0]``
 column stripe  ``col[0]``
-55/AA pairs    ``NOT i[0]`` (0x55) when ``a`` is at an even position ``p``, ``i[0]`` (0xAA) when odd
+55/AA pairs    ``NOT i[0]`` (0x55) when the visit is at an even position ``p``, ``i[0]`` (0xAA) when odd
 =============  ======================================================================
 
-For 55/AA, ``p`` is the position of ``a`` in the element's up sequence, ``s(p) = a``, whatever the
-element's order. Consecutive accesses to different addresses therefore always carry complementary
-data, in up and down order alike, which is what write-recovery and read-recovery faults need. An
+For 55/AA, ``p`` is the position of the visit in the element's up sequence, ``s(p) = a``, whatever
+the element's order and address mode. The ``k``-th address of an up element (counting from 0) has
+``p = k``, and the ``k``-th address of a down element has ``p = L - 1 - k``. In walking order the base
+takes the even positions and every partner an odd one. The logical address itself plays no part,
+so with row-fast order and ``mux`` above 1, where consecutive addresses share the mux select,
+the data still alternates. Consecutive accesses to different addresses therefore always carry
+complementary data, in every order and mode, which is what write-recovery and read-recovery faults
+need. An
 element that reads what another element wrote with this background must use the same address mode
 and ``col_fast``.
 
@@ -734,6 +812,26 @@ Cycle-count target: the reference model computes the key-on length from the same
 collar takes ``10 x depth`` access cycles for March C- plus at most 6 cycles per element boundary,
 a group lasts as long as its longest collar plus its start and end overhead, and groups are placed by
 first fit in the budget. The measured KEYON_CYCLES must be within 2% of the model's figure.
+
+The schedule's own steps take a fixed number of cycles, counted from the start cycle ``K`` of a RUN
+or key-on test, with ``S`` link stages and ``n`` collars in the build:
+
+=====================================================  ==================================================
+Step                                                   Cycles
+=====================================================  ==================================================
+Group widths summed and checked                        ``ceil(n / 4) + 5`` from ``K`` to the first start
+Further group starts in the same cycle window          2 apart
+Start pulse at the scheduler to element 0 sent         5 (plus up to ``slots - 1`` for fetch arbitration)
+Credit returned to the next element at the collar      ``2 S + 1`` when the sequencer holds the descriptor
+Last collar's done to the group's retirement           ``S + 1``
+Retirement to the next pending group's start           3
+Last retirement to the end of the run                  2
+=====================================================  ==================================================
+
+A collar adds its own start latency, its element turnaround (0 to 6 idle cycles, normally 0) and the
+time from its last access until its last read has resolved (read latency plus the compare and capture
+pipeline). These are bounded by the throughput rules in `Operation semantics`_ rather than fixed here, and the
+2% tolerance covers them.
 
 Fail records and the failure FIFO
 ---------------------------------
@@ -847,42 +945,6 @@ Features not built yet
 
 The rules below specify later work. The fields, codes and registers that reach them exist now, and
 their current behaviour is stated with each item.
-
-LFSR and walking addressing
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Elements with amode LFSR or walking run as binary now. The intended sequences:
-
-* LFSR: a Fibonacci register of width ``n`` (6 to 17, since ``N`` is at least 64) shifts left,
-  taking in the XOR of the tap bits below. The up sequence is address 0, then the states from seed 1 in order, keeping those below
-  ``N``, until all ``2^n - 1`` nonzero states have passed. Down is the exact reverse. Out-of-range
-  states are skipped without an idle cycle, and ``M`` is not applied.
-* Walking: for ``j = 1`` to ``n`` the pair ``(b, b + 2^(j-1))`` with ``b`` = WALK_BASE, kept when both
-  addresses are below ``N``. Down is the exact reverse. ``M`` is not applied. Walking is the one mode
-  that does not visit every address once: it visits the base once per pair and each partner once.
-  Each visit runs the element's operations, and for 55/AA the base takes the even positions and every
-  partner an odd one.
-
-LFSR taps (bit positions counted from 1, and the mask of the bits XORed):
-
-=====  ==================  ==========
-Width  Taps                Mask
-=====  ==================  ==========
-6      6, 5                0x30
-7      7, 6                0x60
-8      8, 6, 5, 4          0xB8
-9      9, 5                0x110
-10     10, 7               0x240
-11     11, 9               0x500
-12     12, 6, 4, 1         0x829
-13     13, 4, 3, 1         0x100D
-14     14, 5, 3, 1         0x2015
-15     15, 14              0x6000
-16     16, 15, 13, 4       0xD008
-17     17, 14              0x12000
-=====  ==================  ==========
-
-Each of these registers runs through all ``2^n - 1`` nonzero states.
 
 Online transparent test
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -34,9 +34,10 @@ module amb_addr_gen
   localparam int unsigned SlotW = 5;
   localparam int unsigned Slots = 1 << SlotW;
   localparam int unsigned Lanes = 4;  // LFSR states examined per cycle
-  // Sixteen entries ride out the longest run of out-of-range LFSR states at four a cycle, also
-  // for a space just above a power of two where half the states are skipped
+  // The worst shortfall of in-range LFSR states over any window is 4 addresses, for every space
+  // from 64 to 65,568 words, well below the 12 entries queued whenever the producer pauses
   localparam int unsigned QueueDepth = 16;
+  localparam int unsigned Prime = 3;  // entries queued before an LFSR element's first take
   localparam int unsigned PtrW = 4;
   localparam int unsigned CountW = PtrW + 1;
 
@@ -175,6 +176,12 @@ module amb_addr_gen
   localparam int unsigned RepLfsrW = clog2u(RepWords);
   localparam int unsigned RawLfsrW = clog2u(RawWords);
 
+  // Down order of width 15 opens with a long run of out-of-range states, so an element that
+  // starts on an empty queue waits for three entries first, or it would stall after its first
+  // address. No other width needs it.
+  localparam logic RepPrimed = RepLfsrW == 15;
+  localparam logic RawPrimed = RawLfsrW == 15;
+
   function automatic logic [AddrW-1:0] lfsr_width_step(input logic [AddrW-1:0] s, input logic up,
                                                        input int unsigned width);
     logic [AddrW-1:0] mask;
@@ -265,6 +272,8 @@ module amb_addr_gen
     logic [Lanes-1:0] batch_in;  // and which of them lie below the depth
     logic [SlotW-1:0] slot;  // Gray interval
     logic [AddrW-1:0] remaining;
+    logic parity;  // position parity in the up sequence, for 55/AA
+    logic first;  // no address of the element queued yet
   } state_t;
 
   // Walking pairs base with base + 2^(n-1) while that stays in range, so the pairs run from
@@ -305,6 +314,7 @@ module amb_addr_gen
     state_t s;
     s = '0;
     s.remaining = AddrW'(c.raw ? RawWords - 1 : RepWords - 1);
+    s.first = 1'b1;
     case (c.kind)
       KIND_COMPLEMENT: begin
         if (c.up) begin
@@ -343,6 +353,8 @@ module amb_addr_gen
         s.a = c.up ? '0 : (c.raw ? RawLast : RepLast);
       end
     endcase
+    // Down order starts at position N - 1 of the up sequence
+    s.parity = !c.up && s.remaining[0];
     return s;
   endfunction
 
@@ -387,6 +399,8 @@ module amb_addr_gen
     logic [AddrW-1:0] target;
     n = s;
     n.remaining = s.remaining - 1'b1;
+    n.parity = !s.parity;
+    n.first = 1'b0;
     case (c.kind)
       KIND_COMPLEMENT: begin
         if (s.phase_b) n.b = step_cursor(s.b, 1'b0, c.col_fast, c.raw);
@@ -441,6 +455,7 @@ module amb_addr_gen
     logic [AddrW-1:0] addr;
     logic last;
     logic pair;
+    logic prime;  // first address of a primed LFSR element
   } entry_t;
 
   entry_t [QueueDepth-1:0] queue_q;
@@ -499,17 +514,18 @@ module amb_addr_gen
     lane_count = '0;
     if (config_q.kind == KIND_LFSR) begin
       for (int k = 0; k < int'(Lanes); k++) begin
-        lane_slot[k]  = lane_count;
-        lane[k].addr  = state_q.batch[k];
-        lane[k].pair  = state_q.batch[k][0];
-        lane[k].last  = remaining_equal[lane_count[1:0]];
+        lane_slot[k] = lane_count;
+        lane[k].addr = state_q.batch[k];
+        lane[k].pair = state_q.parity ^ lane_count[0];
+        lane[k].prime = state_q.first && lane_count == '0 && (config_q.raw ? RawPrimed : RepPrimed);
+        lane[k].last = remaining_equal[lane_count[1:0]];
         lane_valid[k] = state_q.batch_in[k] && remaining_at_least[lane_count[1:0]];
         if (lane_valid[k]) lane_count = lane_count + 1'b1;
       end
     end else begin
       lane[0].addr = state_addr(state_q, config_q);
       lane[0].last = state_q.remaining == '0;
-      lane[0].pair = (config_q.kind == KIND_WALKING) ? state_q.phase_b : lane[0].addr[0];
+      lane[0].pair = state_q.parity;
       lane_valid[0] = 1'b1;
       lane_count = 3'd1;
     end
@@ -542,6 +558,8 @@ module amb_addr_gen
             state_q.batch_in[k] <= candidate_in[k];
           end
           state_q.remaining <= state_q.remaining - AddrW'(lane_count);
+          state_q.parity <= state_q.parity ^ lane_count[0];
+          if (lane_count != '0) state_q.first <= 1'b0;
         end else begin
           state_q <= step_state(state_q, config_q);
         end
@@ -587,7 +605,7 @@ module amb_addr_gen
     end
   end
 
-  assign out_valid = count_q != '0;
+  assign out_valid = (count_q != '0) && (!queue_q[read_ptr_q].prime || count_q >= CountW'(Prime));
   assign out_addr  = MAX_RAW_ADDR_W'(queue_q[read_ptr_q].addr);
   assign out_last  = queue_q[read_ptr_q].last;
   assign out_pair  = queue_q[read_ptr_q].pair;

@@ -356,6 +356,14 @@ module amb_collar_port
   assert property (@(posedge clk) disable iff (!rst_n) test_valid |-> (mode != MODE_FUNC));
   assert property (@(posedge clk) disable iff (!rst_n) !(test_valid && test_op.rd && test_op.wr));
   assert property (@(posedge clk) disable iff (!rst_n) wr_cam_hit |-> wr_go);
+
+  // Functional addresses at or above the depth are undefined, so an accepted one is an error
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_rd_go |-> {1'b0, func_req.rd_addr[AddrW-1:0]} < (AddrW + 1)'(SHAPE.words))
+  else $error("amb_collar_port: functional read at or above the depth");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_wr_go |-> {1'b0, func_req.wr_addr[AddrW-1:0]} < (AddrW + 1)'(SHAPE.words))
+  else $error("amb_collar_port: functional write at or above the depth");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

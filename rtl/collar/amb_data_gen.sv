@@ -7,7 +7,7 @@ module amb_data_gen
     input  amb_bg_e                bg,
     input  logic                   row_odd,   // physical row parity
     input  logic                   mux_odd,   // mux select parity
-    input  logic                   pair_odd,  // second address of a 55/AA pair
+    input  logic                   pair_odd,  // odd position in the up sequence
     input  logic                   pol,
     input  logic                   raw,
     output logic    [MAX_IO_W-1:0] data

@@ -529,6 +529,7 @@ module tb_amb_collar_harness
     // Functional traffic after the tests: contents left by March C-
     u_main.clear_faults();
     for (int n = 0; n < 16; n++) begin
+      // Always below the depth, which the port asserts on
       addr = rnd() % Words;
       @(negedge clk);
       func_req = '0;

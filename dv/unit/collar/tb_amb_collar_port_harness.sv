@@ -296,6 +296,8 @@ module tb_amb_collar_port_harness
   endtask
 
   // One cycle of random functional requests. Bits above the shape's widths carry noise.
+  // Every shape here has a power-of-two depth, so the address bits below the width always name
+  // a word and no request trips the port's assertion on addresses at or above the depth.
   task automatic func_random(int unsigned addr_span, int unsigned load);
     @(negedge clk);
     func_req = rnd_wide();

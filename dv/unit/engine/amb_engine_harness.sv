@@ -5,6 +5,7 @@ module amb_engine_harness
     parameter amb_shape_t SHAPE = make_shape(64, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0),
     parameter string NAME = "shape",
     parameter bit ADDR_ONLY = 1'b0,  // address orders only, for the largest shapes
+    parameter bit PAIRS_ONLY = 1'b0,  // 55/AA positions only, for extra mux and depth points
     parameter int unsigned FAIL_PERMILLE = 30  // compared reads that the stub fails
 ) (
     input  logic clk,
@@ -90,6 +91,8 @@ module amb_engine_harness
     bit op_last;
     bit first;  // first access of its element
     bit walking;
+    bit pairs;  // 55/AA background
+    bit primed;  // LFSR of width 15, which waits for three queued addresses before it starts
     int prev_length;  // accesses of the element before, on a first access
     int pause_before;  // cycles of a pause element right before, or -1
   } access_t;
@@ -170,7 +173,7 @@ module amb_engine_harness
     return ((state << 1) & ((1 << width) - 1)) | feedback;
   endfunction
 
-  // Address order as the specification defines it, with the second address of each pair marked
+  // Address order as the specification defines it, with the odd positions of the up sequence marked
   function automatic void address_order(amb_elem_t e, bit raw, ref int seq[$], ref bit second[$]);
     int n;
     int rows;
@@ -225,7 +228,7 @@ module amb_engine_harness
         end
       end
     endcase
-    if (up_second.size() == 0) foreach (up[k]) up_second.push_back(up[k] % 2 == 1);
+    if (up_second.size() == 0) foreach (up[k]) up_second.push_back(k % 2 == 1);
     if (e.order == ORDER_DOWN) begin
       for (int k = up.size() - 1; k >= 0; k--) begin
         seq.push_back(up[k]);
@@ -327,6 +330,8 @@ module amb_engine_harness
             x.cmp = is_read;
             x.data = background(e.bg, seq[ai], second[ai], pol, raw);
             x.walking = e.amode == AMODE_WALKING;
+            x.pairs = e.bg == BG_PAIR_55AA;
+            x.primed = e.amode == AMODE_LFSR && ceil_log2(space_words(raw)) == 15;
             x.elem = ei;
             x.op = k;
             x.addr = seq[ai];
@@ -457,6 +462,10 @@ module amb_engine_harness
   int mismatches;
   int last_op_last;
   bit access_after_done;
+  bit pair_seen;
+  bit pair_bit;
+  int pair_addr;
+  int pair_checks;
   int visits[];  // per address of the current element, production runs only
 
   function automatic void report(string text);
@@ -539,9 +548,29 @@ module amb_engine_harness
                      "short pause of %0d cycles gave %0d idle cycles", x.pause_before, idle));
           end else begin
             if (idle > max_turnaround) max_turnaround = int'(idle);
-            // The next descriptor is held in time after an element of 16 accesses or more
-            if (idle > 6 || (idle > 2 && x.prev_length >= 16))
+            // The next descriptor is held in time after an element of 16 accesses or more. A
+            // width-15 LFSR element may add up to 4 cycles to fill its queue first.
+            if (idle > 6 || (idle > (x.primed ? 6 : 2) && x.prev_length >= 16))
               report($sformatf("turnaround of %0d cycles before element %0d", idle, x.elem));
+          end
+        end
+        // 55/AA data alternates between consecutive addresses of an element in every order,
+        // seen on operation 0, whose polarity is the same at every address
+        if (x.op == 0 && x.rep == 0) begin
+          if (x.first) pair_seen = 1'b0;
+          if (x.pairs && (test_op.wr || test_op.rd)) begin
+            bit data_bit;
+            data_bit = test_op.wr ? test_op.wr_data[0] : test_op.exp_data[0];
+            if (pair_seen && int'(test_op.tag.addr) != pair_addr) begin
+              pair_checks++;
+              if (data_bit == pair_bit)
+                report($sformatf(
+                       "55/AA data repeats at access %0d: address %0d after %0d in element %0d",
+                       pointer, test_op.tag.addr, pair_addr, x.elem));
+            end
+            pair_seen = 1'b1;
+            pair_bit  = data_bit;
+            pair_addr = int'(test_op.tag.addr);
           end
         end
         if (visits.size() > 0 && x.op == 0 && x.rep == 0 && !x.walking) begin
@@ -580,6 +609,7 @@ module amb_engine_harness
     longint started;
     longint limit;
     int errors_before;
+    string summary;
     errors_before = errors;
     build_expected(prog, raw, hammer, pause);
     @(posedge clk);
@@ -613,6 +643,8 @@ module amb_engine_harness
     bubbles = 0;
     mismatches = 0;
     access_after_done = 1'b0;
+    pair_seen = 1'b0;
+    pair_checks = 0;
     if (diag_mode || abort_after >= 0) visits = new[0];
     else visits = new[space_words(raw)];
     hub_prog   = prog;
@@ -686,9 +718,10 @@ module amb_engine_harness
                ));
       if (!last_op_last) report($sformatf("%s: abort stopped inside an operation", label));
     end
-    $display("[%s] %-28s %s: %0d accesses, %0d records, %0d reruns, turnaround max %0d, %0d cycles",
-             NAME, label, (errors == errors_before) ? "pass" : "FAIL", observed, captured.size(),
-             reruns, max_turnaround, cycle - started);
+    summary = $sformatf("%0d accesses, %0d records, %0d reruns, turnaround max %0d", observed,
+                        captured.size(), reruns, max_turnaround);
+    $display("[%s] %-28s %s: %s, %0d 55/AA steps, %0d cycles", NAME, label,
+             (errors == errors_before) ? "pass" : "FAIL", summary, pair_checks, cycle - started);
   endtask
 
   // PROGRAMS
@@ -859,6 +892,36 @@ module amb_engine_harness
                    ));
   endfunction
 
+  // 55/AA by position in every address mode, both orders and both field orders. Each element
+  // writes, and the next reads back in the same mode and field order before writing again.
+  function automatic void pairs(ref amb_elem_t prog[$]);
+    amb_amode_e modes[4];
+    modes = '{AMODE_BINARY, AMODE_GRAY, AMODE_COMPLEMENT, AMODE_LFSR};
+    prog.delete();
+    foreach (modes[m]) begin
+      for (int col_fast = 0; col_fast < 2; col_fast++) begin
+        amb_elem_t e;
+        if (modes[m] != AMODE_BINARY && modes[m] != AMODE_COMPLEMENT && col_fast == 1) continue;
+        e = mkelem(ORDER_UP, modes[m], 1'(col_fast), BG_PAIR_55AA, 1, mkop(OP_WRITE, 0));
+        prog.push_back(e);
+        e.order = ORDER_DOWN;
+        e.last_op = 3'd1;
+        e.ops[0] = mkop(OP_READ, 0);
+        e.ops[1] = mkop(OP_WRITE, 1);
+        prog.push_back(e);
+        e.order = ORDER_UP;
+        e.last_op = 3'd0;
+        e.ops[0] = mkop(OP_READ, 1);
+        prog.push_back(e);
+        e.order = ORDER_DOWN;
+        e.ops[0] = mkop(OP_WRITE, 1);
+        prog.push_back(e);
+      end
+    end
+    prog.push_back(mkelem(ORDER_DOWN, AMODE_WALKING, 1'b0, BG_PAIR_55AA, 1, mkop(OP_WRITE, 0)));
+    prog.push_back(mkelem(ORDER_UP, AMODE_WALKING, 1'b1, BG_PAIR_55AA, 1, mkop(OP_READ, 0)));
+  endfunction
+
   // Walking pairs, with the 55/AA background on the second address of each pair
   function automatic void walking(ref amb_elem_t prog[$]);
     prog.delete();
@@ -933,8 +996,17 @@ module amb_engine_harness
     end
     if ($value$plusargs("only=%s", only) && only != name) begin
       finished = 1'b1;
+    end else if (PAIRS_ONLY) begin
+      pairs(prog);
+      run_program("55/AA positions repaired", prog, 1'b0, 1'b0, 1, 1, 4, 1);
+      if (RawWords != Words) run_program("55/AA positions raw", prog, 1'b1, 1'b0, 1, 1, 4, 1);
     end else begin
 
+      if (!ADDR_ONLY) begin
+        pairs(prog);
+        run_program("55/AA positions repaired", prog, 1'b0, 1'b0, 1, 1, 4, 1);
+        if (RawWords != Words) run_program("55/AA positions raw", prog, 1'b1, 1'b0, 1, 1, 4, 1);
+      end
       orders(prog);
       run_program("orders repaired", prog, 1'b0, 1'b0, 1, 1, 4, 1);
       if (RawWords != Words) run_program("orders raw", prog, 1'b1, 1'b0, 1, 1, 4, 1);

@@ -6,7 +6,14 @@ module amb_engine_tb;
   localparam amb_cfg_t Minimum = amb_build(BUILD_MIN);
   localparam amb_cfg_t Maximum = amb_build(BUILD_MAX);
   localparam amb_cfg_t Spare = amb_build(BUILD_SPARE);
-  localparam int unsigned Harnesses = 8;
+  localparam int unsigned Harnesses = 12;
+
+  // Extra shapes for 55/AA by position at mux 1 and 4, and a raw space of LFSR width 15
+  localparam amb_shape_t Depth640Mux1 = make_shape(640, 16, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0);
+  localparam amb_shape_t Depth640Mux4 = make_shape(640, 16, PORT_SP, 4, 1, 1, 0, 0, BIRA_ESP, 0);
+  localparam amb_shape_t Depth1536Mux1 = make_shape(1536, 16, PORT_SP, 1, 2, 2, 1, 0, BIRA_ESP,
+                                                    0);
+  localparam amb_shape_t Width15 = make_shape(16384, 8, PORT_SP, 8, 1, 1, 0, 0, BIRA_ESP, 0);
 
   logic clk;
   logic rst_n;
@@ -106,6 +113,51 @@ module amb_engine_tb;
       .rst_n   (rst_n),
       .finished(finished[7]),
       .errors  (errors[7])
+  );
+
+  amb_engine_harness #(
+      .SHAPE     (Depth640Mux1),
+      .NAME      ("640x16 mux 1"),
+      .PAIRS_ONLY(1'b1)
+  ) u_depth_640_mux_1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[8]),
+      .errors  (errors[8])
+  );
+
+  amb_engine_harness #(
+      .SHAPE     (Depth640Mux4),
+      .NAME      ("640x16 mux 4 R1"),
+      .PAIRS_ONLY(1'b1)
+  ) u_depth_640_mux_4 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[9]),
+      .errors  (errors[9])
+  );
+
+  amb_engine_harness #(
+      .SHAPE     (Depth1536Mux1),
+      .NAME      ("1536x16 mux 1 R2"),
+      .PAIRS_ONLY(1'b1)
+  ) u_depth_1536_mux_1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[10]),
+      .errors  (errors[10])
+  );
+
+  // Raw space of 16,392 words, whose LFSR down order opens with a long out-of-range run
+  amb_engine_harness #(
+      .SHAPE    (Width15),
+      .NAME     ("16384x8 mux 8 R1"),
+      .ADDR_ONLY(1'b1)
+  ) u_width_15 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .finished(finished[11]),
+      .errors  (errors[11])
   );
 
   // RESULT

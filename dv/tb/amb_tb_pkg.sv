@@ -1,0 +1,1048 @@
+// Drivers, scoreboard, environment and test base of the top-level testbench.
+//
+// A test is a class derived from amb_test_base that overrides run(). A test file provides
+// `function automatic amb_test_base <file>_test_create(string name)` returning null for a name it
+// does not know (access_tests.svh: amb_access_test_create, march_tests.svh: amb_march_test_create);
+// both files are included by amb_tests_pkg, which may also import model packages. Before run() the
+// top sets env, cfg, build, seed and name and powers the block up (skipped when manual_power is
+// set). A test fails on any amb_report::error(), an assertion, the watchdog, or when it made no
+// check at all. Register helpers take a `via` argument (VIA_APB or VIA_TAP) and leave the error
+// response of the last access in last_err.
+package amb_tb_pkg;
+  import amb_pkg::*;
+
+  // remote_bitbang server (amb_bitbang.c)
+  import "DPI-C" function int amb_bitbang_open(input string port_file);
+  import "DPI-C" function int amb_bitbang_next(input int tdo);
+  import "DPI-C" function void amb_bitbang_close();
+
+  localparam logic [15:0] TB_REG_FIFO_HEAD_REPEAT = 16'h0824;
+
+  typedef enum {
+    VIA_APB,
+    VIA_TAP
+  } amb_via_e;
+
+  // REPORTING
+  class amb_report;
+    static int unsigned errors = 0;
+    static int unsigned checks = 0;
+    static string first_error = "";
+    static bit verbose = 0;
+
+    static function void error(string msg);
+      if (errors == 0) first_error = msg;
+      errors++;
+      $display("ERROR %0t ps: %s", $time, msg);
+    endfunction
+
+    static function void check(bit cond, string msg);
+      checks++;
+      if (!cond) error(msg);
+    endfunction
+
+    static function void info(string msg);
+      $display("INFO %0t ps: %s", $time, msg);
+    endfunction
+
+    static function void debug(string msg);
+      if (verbose) $display("DEBUG %0t ps: %s", $time, msg);
+    endfunction
+  endclass
+
+  // APB MASTER
+  class amb_apb_driver;
+    virtual amb_tb_if vif;
+    int unsigned idle_max = 2;  // random idle cycles ahead of a transfer
+    int unsigned wait_limit = 20000;  // wait states until the transfer counts as hung
+    int unsigned transfers = 0;
+    longint unsigned last_access_cycle;  // cycle of the access phase that completed
+
+    function new(virtual amb_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle_pins();
+      vif.psel = 1'b0;
+      vif.penable = 1'b0;
+      vif.pwrite = 1'b0;
+      vif.paddr = '0;
+      vif.pwdata = '0;
+      vif.pstrb = '0;
+      vif.pprot = '0;
+    endfunction
+
+    // Pins change at the falling clock edge and are sampled 1 ps later, which is what the
+    // next rising edge sees. With idle = -1 the idle cycles are random.
+    task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                            input int idle = -1);
+      int unsigned idles;
+      int unsigned waits;
+      idles = (idle < 0) ? $urandom_range(idle_max, 0) : idle;
+      repeat (idles) begin
+        @(negedge vif.clk);
+        idle_pins();
+      end
+
+      // Setup phase
+      @(negedge vif.clk);
+      vif.psel = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = write ? wdata : 32'($urandom);
+      vif.pstrb = write ? strb : 4'h0;
+      vif.pprot = 3'($urandom);
+
+      // Access phase
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      waits = 0;
+      forever begin
+        #1;
+        if (vif.pready === 1'b1) break;
+        waits++;
+        if (waits > wait_limit) begin
+          amb_report::error($sformatf(
+                            "APB transfer to 0x%04h hung, PREADY low for %0d cycles", addr, waits));
+          break;
+        end
+        @(negedge vif.clk);
+      end
+      rdata = vif.prdata;
+      err = vif.pslverr;
+      last_access_cycle = vif.cycle;
+      transfers++;
+      @(negedge vif.clk);
+      idle_pins();
+    endtask
+
+    task automatic write(input logic [15:0] addr, input logic [31:0] data, output bit err,
+                         input logic [3:0] strb = 4'hF, input int idle = -1);
+      logic [31:0] unused;
+      transfer(1'b1, addr, data, strb, unused, err, idle);
+    endtask
+
+    task automatic read(input logic [15:0] addr, output logic [31:0] data, output bit err,
+                        input int idle = -1);
+      transfer(1'b0, addr, '0, 4'h0, data, err, idle);
+    endtask
+  endclass
+
+  // JTAG MASTER
+  typedef enum {
+    TAP_TLR,
+    TAP_RTI,
+    TAP_UPDATE
+  } amb_tap_rest_e;
+
+  // Captured value of REG_ACCESS
+  typedef struct {
+    bit ready;
+    bit error;
+    bit rejected;
+    bit lost;
+    logic [31:0] data;
+    logic [49:0] raw;
+  } amb_tap_cap_t;
+
+  class amb_tap_driver;
+    virtual amb_tb_if vif;
+    amb_tap_rest_e state = TAP_TLR;
+    logic [IR_W-1:0] ir = IR_IDCODE;
+    int unsigned poll_limit = 400;
+    int unsigned polls_last = 0;  // not-ready captures of the last access
+    int unsigned accesses = 0;
+    event shifted;  // the last bit of a scan was shifted, the controller is in Exit1
+    event updated;  // the controller entered Update-DR or Update-IR
+
+    function new(virtual amb_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    // One TCK cycle: TMS and TDI change at the falling edge, TDO is read at the rising edge.
+    task automatic tick(input bit tms, input bit tdi, output bit tdo);
+      @(negedge vif.tck);
+      vif.tms = tms;
+      vif.tdi = tdi;
+      @(posedge vif.tck);
+      tdo = vif.tdo;
+    endtask
+
+    task automatic step(input bit tms);
+      bit unused;
+      tick(tms, 1'b0, unused);
+    endtask
+
+    // Controller to Test-Logic-Reset by TMS, then Run-Test/Idle
+    task automatic tms_reset();
+      repeat (5) step(1'b1);
+      step(1'b0);
+      state = TAP_RTI;
+      ir = IR_IDCODE;
+    endtask
+
+    task automatic trst_pulse(input int unsigned low_ps = 30000);
+      @(negedge vif.tck);
+      vif.tms = 1'b1;
+      #1000;
+      vif.trst_n = 1'b0;
+      #(low_ps);
+      vif.trst_n = 1'b1;
+      state = TAP_TLR;
+      ir = IR_IDCODE;
+    endtask
+
+    // Called after a reset of the TAP that the driver did not make itself
+    function void note_reset();
+      state = TAP_TLR;
+      ir = IR_IDCODE;
+    endfunction
+
+    task automatic to_select_dr();
+      case (state)
+        TAP_TLR: begin
+          step(1'b0);
+          step(1'b1);
+        end
+        TAP_RTI: step(1'b1);
+        default: step(1'b1);  // Update-DR or Update-IR straight to Select-DR-Scan
+      endcase
+    endtask
+
+    // Shift n bits (LSB first) from Capture onwards and end in Update
+    task automatic shift(input int unsigned bits, input logic [63:0] din, output logic [63:0] dout);
+      bit bit_out;
+      dout = '0;
+      step(1'b0);  // Capture to Shift
+      for (int unsigned i = 0; i < bits; i++) begin
+        tick(i == bits - 1, din[i], bit_out);
+        if (vif.tdo_en !== 1'b1) amb_report::error("TDO not enabled in a shift state");
+        dout[i] = bit_out;
+      end
+      ->shifted;
+      step(1'b1);  // Exit1 to Update
+      ->updated;
+    endtask
+
+    task automatic ir_scan(input logic [IR_W-1:0] value);
+      logic [63:0] dout;
+      to_select_dr();
+      step(1'b1);  // Select-IR-Scan
+      step(1'b0);  // Capture-IR
+      shift(IR_W, 64'(value), dout);
+      amb_report::check(dout[IR_W-1:0] == 4'b0001, $sformatf(
+                        "IR capture 0x%0h, expected 0x1", dout[IR_W-1:0]));
+      state = TAP_UPDATE;
+      ir = value;
+    endtask
+
+    // With stay_in_update the next scan starts from Update-DR without passing Run-Test/Idle. TCK
+    // runs free and TMS stays high there, so the caller must start that scan at once.
+    task automatic dr_scan(input int unsigned bits, input logic [63:0] din,
+                           output logic [63:0] dout, input bit stay_in_update = 1'b0);
+      to_select_dr();
+      step(1'b0);  // Capture-DR
+      shift(bits, din, dout);
+      state = TAP_UPDATE;
+      if (!stay_in_update) begin
+        step(1'b0);
+        state = TAP_RTI;
+      end
+    endtask
+
+    task automatic select_ir(input logic [IR_W-1:0] value);
+      if (ir != value || state == TAP_TLR) ir_scan(value);
+    endtask
+
+    function amb_tap_cap_t decode(input logic [TAP_ACCESS_W-1:0] value);
+      amb_tap_cap_t cap;
+      cap.ready = value[0];
+      cap.error = value[1];
+      cap.rejected = value[2];
+      cap.lost = value[3];
+      cap.data = value[49:18];
+      cap.raw = value;
+      return cap;
+    endfunction
+
+    function logic [TAP_ACCESS_W-1:0] encode(input bit start, input bit write,
+                                             input logic [15:0] addr, input logic [31:0] wdata);
+      return {wdata, addr, write, start};
+    endfunction
+
+    // Scan REG_ACCESS once; returns what was captured ahead of the shift
+    task automatic access_scan(input bit start, input bit write, input logic [15:0] addr,
+                               input logic [31:0] wdata, output amb_tap_cap_t cap,
+                               input bit stay_in_update = 1'b0);
+      logic [63:0] dout;
+      select_ir(IR_REG_ACCESS);
+      dr_scan(TAP_ACCESS_W, 64'(encode(start, write, addr, wdata)), dout, stay_in_update);
+      cap = decode(dout[TAP_ACCESS_W-1:0]);
+    endtask
+
+    // Poll with start low until a result (ready) or a lost access shows
+    task automatic access_poll(output amb_tap_cap_t cap, input bit fast = 1'b1);
+      polls_last = 0;
+      forever begin
+        access_scan(1'b0, 1'b0, '0, '0, cap, fast);
+        if (cap.ready || cap.lost) break;
+        polls_last++;
+        if (polls_last > poll_limit) begin
+          amb_report::error($sformatf("TAP access not ready after %0d polls", polls_last));
+          break;
+        end
+      end
+      if (state == TAP_UPDATE) begin
+        step(1'b0);
+        state = TAP_RTI;
+      end
+    endtask
+
+    // One whole register access. A capture that reports ready ahead of the start would mean a
+    // result was left uncollected, which the callers here never do.
+    task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                           output amb_tap_cap_t cap);
+      amb_tap_cap_t prior;
+      access_scan(1'b1, write, addr, wdata, prior, 1'b1);
+      if (prior.ready || prior.rejected || prior.lost)
+        amb_report::error(
+            $sformatf("TAP capture ahead of the access to 0x%04h shows 0x%013h", addr, prior.raw));
+      access_poll(cap);
+      accesses++;
+    endtask
+
+    task automatic read_idcode(output logic [31:0] value);
+      logic [63:0] dout;
+      select_ir(IR_IDCODE);
+      dr_scan(32, '0, dout);
+      value = dout[31:0];
+    endtask
+
+    task automatic read_status(output logic [31:0] value);
+      logic [63:0] dout;
+      select_ir(IR_STATUS);
+      dr_scan(TAP_STATUS_W, '0, dout);
+      value = dout[31:0];
+    endtask
+  endclass
+
+  // FUNCTIONAL TRAFFIC AND SCOREBOARD
+  typedef struct {
+    bit write;
+    int unsigned addr;
+    logic [MAX_DATA_W-1:0] data;
+    logic [MAX_BE_W-1:0] be;
+  } amb_func_op_t;
+
+  typedef struct {
+    longint unsigned due;
+    int unsigned addr;
+    logic [MAX_DATA_W-1:0] expect_data;
+    logic [MAX_DATA_W-1:0] known;
+    bit has_alt;  // 1R1W read that met a write to the same word in its cycle
+    logic [MAX_DATA_W-1:0] alt_data;
+    logic [MAX_DATA_W-1:0] alt_known;
+  } amb_func_rd_t;
+
+  class amb_func_driver;
+    virtual amb_tb_if vif;
+    int unsigned idx;
+    amb_shape_t shape;
+    int unsigned words;
+    int unsigned width;
+    int unsigned be_w;
+    int unsigned lat;
+    bit dual;  // 1R1W
+
+    // Traffic knobs
+    int unsigned util_pct = 0;  // chance of a new request per port and cycle
+    int unsigned write_pct = 50;  // SP only
+    int unsigned addr_lo = 0;
+    int unsigned addr_hi;  // inclusive
+    bit random_be = 1'b1;
+
+    // Shadow of the memory, per byte known or not
+    logic [MAX_DATA_W-1:0] mem[int unsigned];
+    logic [MAX_BE_W-1:0] mem_known[int unsigned];
+    longint unsigned mem_written[int unsigned];  // cycle of the last accepted write
+    amb_func_rd_t rd_expect[$];
+    amb_func_op_t queue[$];  // directed operations, issued ahead of random ones
+
+    // Held requests
+    bit rd_held;
+    bit wr_held;
+    amb_func_op_t rd_op;
+    amb_func_op_t wr_op;
+
+    // Counters
+    int unsigned reads = 0;
+    int unsigned writes = 0;
+    int unsigned checked = 0;
+    int unsigned checked_known = 0;  // checked reads with at least one known bit
+    longint unsigned first_accept_cycle = 0;
+    bit accepted_any = 1'b0;
+    logic [MAX_DATA_W-1:0] last_rd_data;
+
+    function new(virtual amb_tb_if vif, int unsigned idx, amb_shape_t shape);
+      this.vif = vif;
+      this.idx = idx;
+      this.shape = shape;
+      words = int'(shape.words);
+      width = int'(shape.data_bits);
+      be_w = (width + 7) / 8;
+      lat = int'(shape.read_lat);
+      dual = (shape.port == PORT_1R1W);
+      addr_hi = words - 1;
+    endfunction
+
+    function logic [MAX_DATA_W-1:0] data_mask();
+      return (MAX_DATA_W'(1) << width) - 1;
+    endfunction
+
+    function logic [MAX_DATA_W-1:0] be_bits(input logic [MAX_BE_W-1:0] be);
+      logic [MAX_DATA_W-1:0] bits;
+      for (int k = 0; k < MAX_BE_W; k++) bits[8*k+:8] = {8{be[k]}};
+      return bits & data_mask();
+    endfunction
+
+    // Contents unknown, e.g. after a test overwrote the memory
+    function void forget();
+      mem.delete();
+      mem_known.delete();
+      mem_written.delete();
+    endfunction
+
+    // A core reset keeps the macro contents, but a write accepted just before it may be lost
+    function void forget_recent(input longint unsigned cycles);
+      int unsigned recent[$];
+      foreach (mem_written[addr]) begin
+        if (mem_written[addr] + cycles >= vif.cycle) recent.push_back(addr);
+      end
+      foreach (recent[i]) begin
+        mem.delete(recent[i]);
+        mem_known.delete(recent[i]);
+        mem_written.delete(recent[i]);
+      end
+    endfunction
+
+    function logic [MAX_DATA_W-1:0] known_bits(input int unsigned addr);
+      return mem_known.exists(addr) ? be_bits(mem_known[addr]) : '0;
+    endfunction
+
+    function logic [MAX_DATA_W-1:0] shadow(input int unsigned addr);
+      return mem.exists(addr) ? mem[addr] : '0;
+    endfunction
+
+    function void apply_write(input amb_func_op_t op);
+      logic [MAX_DATA_W-1:0] bits;
+      bits = be_bits(op.be);
+      mem[op.addr] = (shadow(op.addr) & ~bits) | (op.data & bits);
+      mem_known[op.addr] = (mem_known.exists(op.addr) ? mem_known[op.addr] : '0) | op.be;
+      mem_written[op.addr] = vif.cycle;
+    endfunction
+
+    function amb_func_op_t random_op(input bit write);
+      amb_func_op_t op;
+      op.write = write;
+      op.addr  = $urandom_range(addr_hi, addr_lo);
+      for (int k = 0; k < MAX_DATA_W / 32 + 1; k++) op.data[32*k+:32] = $urandom;
+      op.data &= data_mask();
+      if (random_be) begin
+        op.be = '0;
+        for (int k = 0; k < MAX_BE_W; k++) op.be[k] = ($urandom_range(3, 0) != 0);
+      end else begin
+        op.be = '1;
+      end
+      op.be &= MAX_BE_W'((MAX_BE_W'(1) << be_w) - 1);
+      return op;
+    endfunction
+
+    // Directed accesses, issued in order ahead of random traffic
+    function void push_write(input int unsigned addr, input logic [MAX_DATA_W-1:0] data,
+                             input logic [MAX_BE_W-1:0] be = '1);
+      amb_func_op_t op;
+      op.write = 1'b1;
+      op.addr = addr;
+      op.data = data & data_mask();
+      op.be = be & MAX_BE_W'((MAX_BE_W'(1) << be_w) - 1);
+      queue.push_back(op);
+    endfunction
+
+    function void push_read(input int unsigned addr);
+      amb_func_op_t op;
+      op.write = 1'b0;
+      op.addr = addr;
+      op.data = '0;
+      op.be = '0;
+      queue.push_back(op);
+    endfunction
+
+    function bit idle();
+      return (queue.size() == 0) && !rd_held && !wr_held && (rd_expect.size() == 0);
+    endfunction
+
+    function void drop_all();
+      queue.delete();
+      rd_held = 1'b0;
+      wr_held = 1'b0;
+      rd_expect.delete();
+    endfunction
+
+    function bit next_op(input bit want_write, output amb_func_op_t op);
+      // SP takes any directed op; 1R1W takes directed ops of its port kind at the queue head
+      if (queue.size() != 0 && (!dual || queue[0].write == want_write)) begin
+        op = queue.pop_front();
+        return 1'b1;
+      end
+      if (queue.size() == 0 && util_pct != 0 && $urandom_range(99, 0) < util_pct) begin
+        op = random_op(dual ? want_write : ($urandom_range(99, 0) < write_pct));
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void check_return(input amb_func_rsp_t rsp);
+      amb_func_rd_t expect_rd;
+      logic [MAX_DATA_W-1:0] rd_data;
+      bit ok;
+      rd_data = rsp.rd_data;
+      if (rsp.rd_valid === 1'b1) begin
+        last_rd_data = rd_data;
+        if (rd_expect.size() == 0 || rd_expect[0].due != vif.cycle) begin
+          amb_report::error($sformatf("collar %0d: read data valid with no read due", idx));
+          return;
+        end
+        expect_rd = rd_expect.pop_front();
+        ok = ((rd_data ^ expect_rd.expect_data) & expect_rd.known) == '0;
+        if (!ok && expect_rd.has_alt)
+          ok = ((rd_data ^ expect_rd.alt_data) & expect_rd.alt_known) == '0;
+        checked++;
+        if (expect_rd.known != '0) checked_known++;
+        amb_report::check(ok, $sformatf(
+                          "collar %0d: read of word %0d returned 0x%0h, expected 0x%0h (known 0x%0h)",
+                          idx,
+                          expect_rd.addr,
+                          rd_data & data_mask(),
+                          expect_rd.expect_data,
+                          expect_rd.known
+                          ));
+        amb_report::check((rd_data & ~data_mask()) == '0, $sformatf(
+                          "collar %0d: read data above bit %0d not zero", idx, width));
+      end else if (rd_expect.size() != 0 && rd_expect[0].due <= vif.cycle) begin
+        amb_report::error($sformatf(
+                          "collar %0d: read of word %0d missing %0d cycles after accept",
+                          idx,
+                          rd_expect[0].addr,
+                          lat
+                          ));
+        void'(rd_expect.pop_front());
+      end
+    endfunction
+
+    task automatic run();
+      amb_func_req_t req;
+      amb_func_rsp_t rsp;
+      amb_func_rd_t expect_rd;
+      bit rd_accept;
+      bit wr_accept;
+      forever begin
+        @(negedge vif.clk);
+
+        // Reset drops reads in flight, and writes just before it may or may not land
+        if (vif.rst_n !== 1'b1) begin
+          rd_expect.delete();
+          forget_recent(8);
+        end
+
+        // Requests: a held request stays until accepted
+        if (!rd_held && !wr_held) begin
+          amb_func_op_t op;
+          if (dual) begin
+            if (next_op(1'b0, op)) begin
+              rd_op   = op;
+              rd_held = 1'b1;
+            end
+            if (next_op(1'b1, op)) begin
+              wr_op   = op;
+              wr_held = 1'b1;
+            end
+          end else if (next_op(1'b0, op)) begin
+            if (op.write) begin
+              wr_op   = op;
+              wr_held = 1'b1;
+            end else begin
+              rd_op   = op;
+              rd_held = 1'b1;
+            end
+          end
+        end else if (dual) begin
+          amb_func_op_t op;
+          if (!rd_held && next_op(1'b0, op)) begin
+            rd_op   = op;
+            rd_held = 1'b1;
+          end
+          if (!wr_held && next_op(1'b1, op)) begin
+            wr_op   = op;
+            wr_held = 1'b1;
+          end
+        end
+        req = '0;
+        req.rd_valid = rd_held;
+        req.rd_addr = MAX_WORD_ADDR_W'(rd_op.addr);
+        req.wr_valid = wr_held;
+        req.wr_addr = MAX_WORD_ADDR_W'(wr_op.addr);
+        req.wr_data = wr_op.data;
+        req.wr_be = wr_op.be;
+        if (!rd_held) req.rd_addr = MAX_WORD_ADDR_W'($urandom);
+        if (!wr_held) begin
+          req.wr_addr = MAX_WORD_ADDR_W'($urandom);
+          req.wr_data = {$urandom, $urandom, $urandom, $urandom, $urandom};
+          req.wr_be   = MAX_BE_W'({$urandom});
+        end
+        vif.func_req[idx] = req;
+
+        // What the next rising edge sees
+        #1;
+        rsp = vif.func_rsp[idx];
+        if (vif.rst_n !== 1'b1 && (rsp.rd_ready === 1'b1 || rsp.wr_ready === 1'b1))
+          amb_report::error($sformatf("collar %0d: functional ready high in reset", idx));
+        if (!dual && rsp.rd_ready !== rsp.wr_ready)
+          amb_report::error($sformatf("collar %0d: SP read and write ready differ", idx));
+        check_return(rsp);
+        rd_accept = rd_held && rsp.rd_ready === 1'b1;
+        wr_accept = wr_held && rsp.wr_ready === 1'b1;
+        if (rd_accept) begin
+          expect_rd.due = vif.cycle + lat;
+          expect_rd.addr = rd_op.addr;
+          expect_rd.expect_data = shadow(rd_op.addr);
+          expect_rd.known = known_bits(rd_op.addr);
+          expect_rd.has_alt = 1'b0;
+          if (wr_accept && wr_op.addr == rd_op.addr) begin
+            expect_rd.has_alt = 1'b1;
+            apply_write(wr_op);
+            expect_rd.alt_data  = shadow(rd_op.addr);
+            expect_rd.alt_known = known_bits(rd_op.addr);
+          end
+          rd_expect.push_back(expect_rd);
+          reads++;
+          rd_held = 1'b0;
+        end
+        if (wr_accept) begin
+          if (!(rd_accept && wr_op.addr == rd_op.addr)) apply_write(wr_op);
+          writes++;
+          wr_held = 1'b0;
+        end
+        if ((rd_accept || wr_accept) && !accepted_any) begin
+          accepted_any = 1'b1;
+          first_accept_cycle = vif.cycle;
+        end
+      end
+    endtask
+
+    // Wait until directed operations are done and read data is back
+    task automatic wait_idle(input int unsigned max_cycles = 100000);
+      int unsigned count = 0;
+      while (!idle()) begin
+        @(negedge vif.clk);
+        count++;
+        if (count > max_cycles) begin
+          amb_report::error(
+              $sformatf("collar %0d: functional traffic not idle after %0d cycles", idx, max_cycles
+              ));
+          drop_all();
+          break;
+        end
+      end
+      repeat (2) @(negedge vif.clk);
+    endtask
+
+    // Stop random traffic and let what is held finish
+    task automatic stop(input int unsigned max_cycles = 100000);
+      util_pct = 0;
+      wait_idle(max_cycles);
+    endtask
+  endclass
+
+  // ENVIRONMENT
+  class amb_env;
+    virtual amb_tb_if vif;
+    int unsigned build;
+    amb_cfg_t cfg;
+    int unsigned num_collars;
+    amb_apb_driver apb;
+    amb_tap_driver tap;
+    amb_func_driver func[];
+
+    function new(virtual amb_tb_if vif, int unsigned build, amb_cfg_t cfg);
+      this.vif = vif;
+      this.build = build;
+      this.cfg = cfg;
+      num_collars = int'(cfg.num_collars);
+      apb = new(vif);
+      tap = new(vif);
+      func = new[num_collars];
+      foreach (func[i]) func[i] = new(vif, i, cfg.shape[i]);
+    endfunction
+
+    function void init_pins();
+      apb.idle_pins();
+      vif.tms = 1'b1;
+      vif.tdi = 1'b0;
+      vif.keyon_req = 1'b0;
+      for (int i = 0; i < MAX_COLLARS; i++) vif.func_req[i] = '0;
+    endfunction
+
+    task automatic start_drivers();
+      foreach (func[i]) begin
+        automatic int k = i;
+        fork
+          func[k].run();
+        join_none
+      end
+    endtask
+
+    task automatic wait_clk(input int unsigned cycles);
+      repeat (cycles) @(negedge vif.clk);
+    endtask
+
+    // Both resets from time 0, TAP released first, then the core
+    task automatic power_up(input bit keyon = 1'b0);
+      vif.keyon_req = keyon;
+      vif.tms = 1'b1;
+      wait_clk(4);
+      @(negedge vif.tck);
+      #1000;
+      vif.trst_n = 1'b1;
+      tap.note_reset();
+      wait_clk(3);
+      release_core();
+      wait_clk(20);  // fuse load and functional ready
+    endtask
+
+    task automatic assert_core_reset();
+      vif.rst_n = 1'b0;
+    endtask
+
+    // Release at a falling clock edge so the first cycle after reset is well defined
+    task automatic release_core();
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+    endtask
+
+    task automatic core_reset(input int unsigned cycles = 5);
+      @(negedge vif.clk);
+      #100;
+      vif.rst_n = 1'b0;
+      wait_clk(cycles);
+      release_core();
+    endtask
+
+    function void forget_all();
+      foreach (func[i]) func[i].forget();
+    endfunction
+
+    // Drive TCK, TMS, TDI and the resets from OpenOCD until it quits. Each pin change is held
+    // for five core cycles, so TCK stays below 50 MHz.
+    task automatic bitbang_serve(input string port_file, output int unsigned commands);
+      int port;
+      int code;
+      commands = 0;
+      port = amb_bitbang_open(port_file);
+      if (port <= 0) begin
+        amb_report::error($sformatf("remote_bitbang server failed to open (%0d)", port));
+        return;
+      end
+      amb_report::info($sformatf("remote_bitbang client connected on port %0d", port));
+      forever begin
+        code = amb_bitbang_next(int'(vif.tdo === 1'b1));
+        if (code < 0) break;
+        commands++;
+        if (code < 8) begin
+          vif.tck = code[2];
+          vif.tms = code[1];
+          vif.tdi = code[0];
+        end else begin
+          vif.trst_n = !code[1];
+          if (code[0]) vif.rst_n = 1'b0;
+          else if (vif.rst_n !== 1'b1) release_core();
+        end
+        wait_clk(5);
+      end
+      amb_bitbang_close();
+    endtask
+
+    task automatic stop_traffic();
+      foreach (func[i]) func[i].stop();
+    endtask
+  endclass
+
+  // TEST BASE
+  typedef struct {
+    amb_fail_t rec;
+    bit valid;
+  } amb_head_t;
+
+  class amb_test_base;
+    amb_env env;
+    amb_cfg_t cfg;
+    int unsigned build;
+    int unsigned seed;
+    string name;
+    bit manual_power = 1'b0;  // the test releases the resets itself
+    bit keyon_strap = 1'b0;  // keyon_req at reset release when the top powers up
+    bit last_err;  // error response of the last register access
+    amb_tap_cap_t last_cap;  // last TAP capture of a register access
+    int unsigned poll_interval = 32;  // cycles between STATUS polls
+
+    virtual task run();
+    endtask
+
+    function void check(bit cond, string msg);
+      amb_report::check(cond, msg);
+    endfunction
+
+    function void error(string msg);
+      amb_report::error(msg);
+    endfunction
+
+    function void info(string msg);
+      amb_report::info(msg);
+    endfunction
+
+    task automatic wait_clk(input int unsigned cycles);
+      env.wait_clk(cycles);
+    endtask
+
+    // REGISTER ACCESS
+    task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                             input amb_via_e via = VIA_APB, input logic [3:0] strb = 4'hF);
+      if (via == VIA_APB) begin
+        env.apb.write(addr, data, last_err, strb);
+      end else begin
+        if (strb != 4'hF) error("TAP register writes have no byte strobes");
+        env.tap.access(1'b1, addr, data, last_cap);
+        last_err = last_cap.error;
+      end
+    endtask
+
+    task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
+                            input amb_via_e via = VIA_APB);
+      if (via == VIA_APB) begin
+        env.apb.read(addr, data, last_err);
+      end else begin
+        env.tap.access(1'b0, addr, '0, last_cap);
+        last_err = last_cap.error;
+        data = last_cap.data;
+      end
+    endtask
+
+    task automatic reg_expect(input logic [15:0] addr, input logic [31:0] expected,
+                              input logic [31:0] mask = '1, input amb_via_e via = VIA_APB,
+                              input string what = "");
+      logic [31:0] value;
+      reg_read(addr, value, via);
+      check(!last_err, $sformatf(
+            "read of 0x%04h %s through %s answered an error", addr, what, via.name()));
+      check((value & mask) == (expected & mask), $sformatf(
+            "register 0x%04h %s through %s reads 0x%08h, expected 0x%08h (mask 0x%08h)",
+            addr,
+            what,
+            via.name(),
+            value,
+            expected,
+            mask
+            ));
+    endtask
+
+    // Write that must be accepted
+    task automatic reg_write_ok(input logic [15:0] addr, input logic [31:0] data,
+                                input amb_via_e via = VIA_APB);
+      reg_write(addr, data, via);
+      check(!last_err, $sformatf(
+            "write of 0x%08h to 0x%04h through %s answered an error", data, addr, via.name()));
+    endtask
+
+    task automatic command(input amb_cmd_e cmd, input amb_via_e via = VIA_APB);
+      reg_write(REG_CMD, 32'(cmd), via);
+    endtask
+
+    // RUNS
+    task automatic set_group(input int unsigned g, input bit enable,
+                             input logic [PROG_ID_W-1:0] prog = PROG_MARCH_CM,
+                             input amb_mode_e mode = MODE_REPAIRED, input bit diag = 1'b0,
+                             input logic [31:0] timeout = 0, input amb_via_e via = VIA_APB);
+      logic [31:0] value;
+      value = 32'(enable) | (32'(prog) << 4) | (32'(mode) << 8) | (32'(diag) << 10);
+      reg_write_ok(REG_GROUP_CFG + 16'(8 * g), value, via);
+      reg_write_ok(REG_GROUP_TIMEOUT + 16'(8 * g), timeout, via);
+    endtask
+
+    // Enable exactly the groups in the mask with one program and mode
+    task automatic set_groups(input logic [MAX_GROUPS-1:0] mask,
+                              input logic [PROG_ID_W-1:0] prog = PROG_MARCH_CM,
+                              input amb_mode_e mode = MODE_REPAIRED, input bit diag = 1'b0,
+                              input amb_via_e via = VIA_APB);
+      for (int unsigned g = 0; g < int'(cfg.num_groups); g++)
+        set_group(g, mask[g], prog, mode, diag, 0, via);
+    endtask
+
+    task automatic start_run(input amb_via_e via = VIA_APB);
+      command(CMD_RUN, via);
+      check(!last_err, $sformatf("RUN through %s rejected", via.name()));
+    endtask
+
+    // Poll STATUS until the run is over; pass is STATUS.PASS
+    task automatic wait_done(input longint unsigned max_cycles, output bit pass,
+                             input amb_via_e via = VIA_APB);
+      logic [31:0] status;
+      longint unsigned start;
+      start = env.vif.cycle;
+      forever begin
+        reg_read(REG_STATUS, status, via);
+        if (!status[ST_BUSY] && status[ST_DONE]) break;
+        if (env.vif.cycle - start > max_cycles) begin
+          error($sformatf("run not done after %0d cycles (STATUS 0x%08h)", max_cycles, status));
+          break;
+        end
+        wait_clk(poll_interval);
+      end
+      pass = status[ST_PASS];
+      env.forget_all();
+    endtask
+
+    task automatic run_and_wait(input longint unsigned max_cycles, output bit pass,
+                                input amb_via_e via = VIA_APB);
+      start_run(via);
+      wait_done(max_cycles, pass, via);
+    endtask
+
+    // PROGRAMS
+    // Element text: order (up, down, any) then operations r0 r1 w0 w1 i0 i1 hr0 hr1 hw0 hw1,
+    // or the single word "pause".
+    function amb_elem_t parse_elem(input string text);
+      amb_elem_t elem;
+      string words[$];
+      string word;
+      int unsigned nops;
+      elem = '0;
+      word = "";
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i == text.len() || text[i] == " ") begin
+          if (word.len() != 0) words.push_back(word);
+          word = "";
+        end else begin
+          word = {word, string'(text[i])};
+        end
+      end
+      if (words.size() == 1 && words[0] == "pause") begin
+        elem.ops[0].kind = OP_PAUSE;
+        return elem;
+      end
+      if (words.size() < 2 || words.size() > ELEM_OPS + 1) begin
+        error($sformatf("bad element text '%s'", text));
+        return elem;
+      end
+      case (words[0])
+        "up": elem.order = ORDER_UP;
+        "down": elem.order = ORDER_DOWN;
+        "any": elem.order = ORDER_EITHER;
+        default: error($sformatf("bad order in element '%s'", text));
+      endcase
+      nops = words.size() - 1;
+      elem.last_op = OP_IDX_W'(nops - 1);
+      for (int unsigned k = 0; k < nops; k++) begin
+        string op;
+        op = words[k+1];
+        elem.ops[k].pol = (op[op.len()-1] == "1");
+        case (op.substr(
+            0, op.len() - 2
+        ))
+          "r": elem.ops[k].kind = OP_READ;
+          "w": elem.ops[k].kind = OP_WRITE;
+          "i": elem.ops[k].kind = OP_INV_WRITE;
+          "hr": elem.ops[k].kind = OP_HAMMER_READ;
+          "hw": elem.ops[k].kind = OP_HAMMER_WRITE;
+          default: error($sformatf("bad operation '%s' in element '%s'", op, text));
+        endcase
+      end
+      return elem;
+    endfunction
+
+    // Load elements at store index base and point user program k (program id 8 + k) at them
+    task automatic load_program(input int unsigned k, input int unsigned base,
+                                input string elems[$], input amb_bg_e bg = BG_SOLID,
+                                input amb_via_e via = VIA_APB);
+      amb_elem_t elem;
+      foreach (elems[e]) begin
+        elem = parse_elem(elems[e]);
+        elem.bg = bg;
+        reg_write_ok(REG_PROG_DESC_LO + 16'(8 * (base + e)), 32'(elem.ops), via);
+        reg_write_ok(REG_PROG_DESC_HI + 16'(8 * (base + e)), elem_hi_word(elem), via);
+      end
+      reg_write_ok(REG_PROG_TABLE + 16'(4 * k), 32'(base) | (32'(elems.size() - 1) << 8), via);
+    endtask
+
+    // FAILURE FIFO
+    task automatic fifo_count(output int unsigned count, input amb_via_e via = VIA_APB);
+      logic [31:0] value;
+      reg_read(REG_FIFO_STATUS, value, via);
+      count = value[7:0];
+    endtask
+
+    // Non-destructive read of the head record
+    task automatic fifo_head(output amb_head_t head, input amb_via_e via = VIA_APB);
+      logic [ 31:0] info_word;
+      logic [ 31:0] addr_word;
+      logic [ 31:0] repeat_word;
+      logic [159:0] bits;
+      reg_read(REG_FIFO_HEAD_INFO, info_word, via);
+      reg_read(REG_FIFO_HEAD_ADDR, addr_word, via);
+      reg_read(TB_REG_FIFO_HEAD_REPEAT, repeat_word, via);
+      for (int k = 0; k < 5; k++) begin
+        logic [31:0] word;
+        reg_read(REG_FIFO_HEAD_BITS + 16'(4 * k), word, via);
+        bits[32*k+:32] = word;
+      end
+      head.valid = info_word[31];
+      head.rec = '0;
+      head.rec.collar = info_word[5:0];
+      head.rec.elem = info_word[12:8];
+      head.rec.op = info_word[18:16];
+      head.rec.addr = addr_word[16:0];
+      head.rec.first_repeat = repeat_word[15:0];
+      head.rec.fail_bits = bits[MAX_IO_W-1:0];
+    endtask
+
+    task automatic fifo_pop(input amb_via_e via = VIA_APB);
+      reg_write(REG_FIFO_POP, 32'h1, via);
+    endtask
+
+    // Read and pop until empty or max records
+    task automatic fifo_drain(ref amb_fail_t recs[$], input amb_via_e via = VIA_APB,
+                              input int unsigned max = 100000);
+      amb_head_t head;
+      for (int unsigned n = 0; n < max; n++) begin
+        fifo_head(head, via);
+        if (!head.valid) break;
+        recs.push_back(head.rec);
+        fifo_pop(via);
+        check(!last_err, "POP of a valid head answered an error");
+      end
+    endtask
+
+    function string rec_text(input amb_fail_t rec);
+      return $sformatf(
+          "collar %0d elem %0d op %0d addr %0d repeat %0d bits 0x%0h",
+          rec.collar,
+          rec.elem,
+          rec.op,
+          rec.addr,
+          rec.first_repeat,
+          rec.fail_bits
+      );
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,12 @@
+// Test classes of the top-level testbench, created by name.
+package amb_tests_pkg;
+  import amb_pkg::*;
+  import amb_tb_pkg::*;
+
+  `include "access_tests.svh"
+`ifdef AMB_MARCH_TESTS
+  `include "march_tests.svh"
+`endif
+  `include "sched_tests.svh"
+
+endpackage

@@ -5,7 +5,7 @@ module amb_apb_regs
     parameter amb_cfg_t CFG = amb_build(BUILD_DEFAULT)
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic rst_n,  // core reset, release already synchronized to clk
     // APB4
     input logic psel,
     input logic penable,
@@ -196,6 +196,29 @@ module amb_apb_regs
         || ((prog >= PROG_USER0) && (int'(prog) < int'(PROG_USER0) + int'(USER_PROGS)));
   endfunction
 
+  // Operation kinds above PAUSE are undefined
+  function automatic logic desc_lo_legal(input logic [31:0] value);
+    logic legal;
+    legal = 1'b1;
+    for (int k = 0; k < int'(ELEM_OPS); k++) begin
+      legal &= value[4*k+1+:3] <= OP_PAUSE;
+    end
+    return legal;
+  endfunction
+
+  // The checks read only the fields they judge
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic desc_hi_legal(input logic [31:0] value);
+    return (value[DESC_HI_AMODE+:3] <= AMODE_WALKING) && (value[DESC_HI_BG+:3] <= BG_PAIR_55AA)
+        && (value[DESC_HI_ORDER+:2] <= ORDER_EITHER);
+  endfunction
+
+  // A user program must end inside the store
+  function automatic logic table_legal(input logic [31:0] value);
+    return int'(value[5:0]) + int'(value[12:8]) < int'(STORE_ELEMS);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
     return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
   endfunction
@@ -267,8 +290,7 @@ module amb_apb_regs
     5'd0, CFG.link_stages, CFG.fifo_depth, CFG.num_groups, CFG.num_slots, 1'b0, CFG.num_collars
   };
 
-  // Reset and arbitration
-  logic regs_rst_n;
+  // Arbitration
   access_state_e access_state;
   logic apb_pending;
   logic apb_taken;
@@ -348,13 +370,6 @@ module amb_apb_regs
   logic show_default;
   logic keyon_active_previous;
 
-  // RESET
-  amb_rst_sync u_reset (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_n_sync(regs_rst_n)
-  );
-
   // ARBITRATION
   // One access at a time. A waiting APB access goes before a new TAP one; when both are new in
   // the same cycle the TAP wins, and a command from the APB in that cycle is rejected.
@@ -365,8 +380,8 @@ module amb_apb_regs
   assign apb_collision = grant_tap && apb_pending && pwrite && tap_write
       && (paddr[APB_ADDR_W-1:2] == REG_CMD[15:2]) && (tap_addr[APB_ADDR_W-1:2] == REG_CMD[15:2]);
 
-  always_ff @(posedge clk or negedge regs_rst_n) begin
-    if (!regs_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       apb_taken <= 1'b0;
       apb_waited <= 1'b0;
       tap_taken <= 1'b0;
@@ -509,7 +524,9 @@ module amb_apb_regs
       end
       REGION_GROUP_TIMEOUT: write_legal = group_valid;
       REGION_COLLAR_GROUP: write_legal = collar_valid && (int'(merged[2:0]) < NumGroups);
-      REGION_PROG_DESC_LO, REGION_PROG_DESC_HI, REGION_PROG_TABLE: write_legal = !busy;
+      REGION_PROG_DESC_LO: write_legal = !busy && desc_lo_legal(merged);
+      REGION_PROG_DESC_HI: write_legal = !busy && desc_hi_legal(merged);
+      REGION_PROG_TABLE: write_legal = !busy && table_legal(merged);
       REGION_FIFO_POP: write_legal = fifo_head_valid;
       REGION_CMD: begin
         unique case (command)
@@ -531,8 +548,8 @@ module amb_apb_regs
   assign perform = (access_state == ACCESS_DECODE) && access_write && write_legal;
 
   // ACCESS SEQUENCE
-  always_ff @(posedge clk or negedge regs_rst_n) begin
-    if (!regs_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       access_state <= ACCESS_IDLE;
       response_data <= '0;
       response_error <= 1'b0;
@@ -594,8 +611,8 @@ module amb_apb_regs
   // CONFIGURATION, TABLE AND COMMAND WRITES
   // A checked write is applied one cycle after its decode, which keeps the fan-out to the shadow
   // registers off the decode path. The next access decodes two cycles later at the earliest.
-  always_ff @(posedge clk or negedge regs_rst_n) begin
-    if (!regs_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       write_pending <= 1'b0;
       write_region <= REGION_NONE;
       write_word <= '0;
@@ -624,8 +641,8 @@ module amb_apb_regs
   assign write_collar = write_word[7:2];
   assign write_table  = write_word[3:2];
 
-  always_ff @(posedge clk or negedge regs_rst_n) begin
-    if (!regs_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       shadow <= RunCfgReset;
       run_cfg <= RunCfgReset;
       table_base <= '0;
@@ -702,7 +719,7 @@ module amb_apb_regs
 
   amb_status u_status (
       .clk             (clk),
-      .rst_n           (regs_rst_n),
+      .rst_n           (rst_n),
       .sched_busy      (sched_busy),
       .run_start       (cmd_run || cmd_keyon),
       .run_done        (run_done),
@@ -733,8 +750,8 @@ module amb_apb_regs
   // GROUP WIDTHS
   // The shadow's widths follow each COLLAR_GROUP write one cycle late, still before a RUN from
   // the next access latches them. After a key-on test the default groups' widths are shown.
-  always_ff @(posedge clk or negedge regs_rst_n) begin
-    if (!regs_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       width_update <= 1'b0;
       width_from <= '0;
       width_to <= '0;
@@ -772,7 +789,7 @@ module amb_apb_regs
   // Lint counts the disable iff below as a synchronous use of the reset.
   /* verilator lint_off SYNCASYNCNET */
   a_apb_stable_in_access :
-  assert property (@(posedge clk) disable iff (!regs_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n)
       psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
@@ -784,39 +801,41 @@ module amb_apb_regs
   ));
 
   a_apb_setup_then_access :
-  assert property (@(posedge clk) disable iff (!regs_rst_n) psel && !penable |=> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
 
   a_apb_ready_in_access :
-  assert property (@(posedge clk) disable iff (!regs_rst_n) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
 
   a_apb_error_with_ready :
-  assert property (@(posedge clk) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
+  // A reset that starts low has no falling edge, so the flops take it at the first clock edge
+  // and the check starts one edge later.
   a_apb_not_ready_in_reset :
-  assert property (@(posedge clk) !regs_rst_n |-> !pready);
+  assert property (@(posedge clk) !rst_n [* 2] |-> !pready);
 
   a_response_owner :
-  assert property (@(posedge clk) disable iff (!regs_rst_n) pready |-> !access_from_tap || $past(
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> !access_from_tap || $past(
       apb_collision, 2
   ));
 
   a_tap_done_pulse :
-  assert property (@(posedge clk) disable iff (!regs_rst_n) tap_done |=> !tap_done);
+  assert property (@(posedge clk) disable iff (!rst_n) tap_done |=> !tap_done);
 
   a_collar_request_pulse :
-  assert property (@(posedge clk) disable iff (!regs_rst_n) coll_rd_req |=> !coll_rd_req);
+  assert property (@(posedge clk) disable iff (!rst_n) coll_rd_req |=> !coll_rd_req);
 
   a_collar_ack_expected :
-  assert property (@(posedge clk) disable iff (!regs_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n)
       coll_rd_ack |-> access_state == ACCESS_COLLAR);
 
   a_single_command :
-  assert property (@(posedge clk) disable iff (!regs_rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {cmd_run, cmd_abort, cmd_keyon, fifo_clear}
   ));
 
   a_run_latches_shadow :
-  assert property (@(posedge clk) disable iff (!regs_rst_n) cmd_run |-> run_cfg == $past(shadow));
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_run |-> run_cfg == $past(shadow));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -138,7 +138,11 @@ module amb_tap
       tdo <= 1'b0;
       tdo_en <= 1'b0;
     end else begin
-      tdo <= (state == TAP_SHIFT_IR) ? ir_shift[0] : dr_shift[0];
+      unique case (state)
+        TAP_SHIFT_IR: tdo <= ir_shift[0];
+        TAP_SHIFT_DR: tdo <= dr_shift[0];
+        default:      tdo <= 1'b0;
+      endcase
       tdo_en <= (state == TAP_SHIFT_IR) || (state == TAP_SHIFT_DR);
     end
   end
@@ -156,6 +160,9 @@ module amb_tap
 
   a_instruction_reset :
   assert property (@(posedge tck) disable iff (!trst_n) tap_reset |=> instruction == IR_IDCODE);
+
+  a_tdo_low_when_disabled :
+  assert property (@(posedge tck) disable iff (!trst_n) !tdo_en |-> !tdo);
 
   a_reset_on_five_tms :
   assert property (@(posedge tck) disable iff (!trst_n)

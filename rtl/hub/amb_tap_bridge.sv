@@ -13,7 +13,7 @@ module amb_tap_bridge
     output logic [TAP_STATUS_W-1:0] status_capture_value,
     // Core side
     input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                    rst_n,  // core reset, release already synchronized to clk
     output logic                    tap_req,
     output logic                    tap_write,
     output logic [  APB_ADDR_W-1:0] tap_addr,
@@ -62,7 +62,6 @@ module amb_tap_bridge
   logic [TAP_STATUS_W-1:0] status_stable;
 
   // Core domain
-  logic core_rst_n;
   logic req_core;
   logic [SyncStages-1:0] warm;
   logic sync_valid;
@@ -87,14 +86,6 @@ module amb_tap_bridge
       .rst_n_sync(tck_core_rst_n)
   );
 
-  amb_rst_sync #(
-      .STAGES(SyncStages)
-  ) u_core_reset (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_n_sync(core_rst_n)
-  );
-
   // TCK SIDE
   // These flops share the controller's trst_n without a release synchronizer. Test-Logic-Reset
   // holds them clear over the first edges after the release, so a recovery violation is harmless.
@@ -110,7 +101,7 @@ module amb_tap_bridge
 
   assign start = access_update && access_shift[0];
   assign outstanding = pending || (link_state == LINK_REQUEST) || held;
-  assign dropped = issued && !pending && !held && (link_state == LINK_IDLE);
+  assign dropped = issued && !pending && !held && (link_state == LINK_IDLE) && !start;
 
   // Request, held result and start checks
   always_ff @(posedge tck or negedge trst_n) begin
@@ -177,12 +168,15 @@ module amb_tap_bridge
   end
 
   // Drop record
-  always_ff @(posedge tck or negedge tck_core_rst_n) begin
+  // An access starts at the falling edge in Update-DR, where 1149.1 updates a data register, so a
+  // TAP reset right after that edge still finds the record. The record clears only once
+  // lost_pending holds the report, because the TAP reset clears lost_pending and not the record.
+  always_ff @(negedge tck or negedge tck_core_rst_n) begin
     if (!tck_core_rst_n) begin
       issued <= 1'b0;
-    end else if ((access_capture && held) || dropped) begin
+    end else if ((access_capture && held) || (dropped && lost_pending)) begin
       issued <= 1'b0;
-    end else if (outstanding || (start && !tap_reset)) begin
+    end else if (outstanding || start) begin
       issued <= 1'b1;
     end
   end
@@ -237,14 +231,14 @@ module amb_tap_bridge
       .STAGES(SyncStages)
   ) u_req_sync (
       .clk  (clk),
-      .rst_n(core_rst_n),
+      .rst_n(rst_n),
       .d    (req),
       .q    (req_core)
   );
 
   // The synchronizer output means nothing until it has refilled after reset.
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       warm <= '0;
     end else begin
       warm <= {warm[SyncStages-2:0], 1'b1};
@@ -255,8 +249,8 @@ module amb_tap_bridge
 
   // Only a request rise seen after reset is performed. A request already high when reset ends
   // is answered as lost without an access, so the TAP side completes its handshake.
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       seen_low <= 1'b0;
     end else if (accept) begin
       seen_low <= 1'b0;
@@ -268,8 +262,8 @@ module amb_tap_bridge
   assign accept = (core_state == CORE_IDLE) && sync_valid && req_core && seen_low;
   assign stale  = (core_state == CORE_IDLE) && sync_valid && req_core && !seen_low;
 
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       core_state <= CORE_IDLE;
       tap_req <= 1'b0;
       tap_write <= 1'b0;
@@ -351,16 +345,16 @@ module amb_tap_bridge
   assert property (@(posedge tck) disable iff (!trst_n) link_state == LINK_RETURN |-> !req);
 
   a_ack_rise_needs_request :
-  assert property (@(posedge clk) disable iff (!core_rst_n) $rose(ack) |-> $past(req_core));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ack) |-> $past(req_core));
 
   a_ack_fall_needs_release :
-  assert property (@(posedge clk) disable iff (!core_rst_n) $fell(ack) |-> !$past(req_core));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(ack) |-> !$past(req_core));
 
   a_ack_until_release :
-  assert property (@(posedge clk) disable iff (!core_rst_n) ack && req_core |=> ack);
+  assert property (@(posedge clk) disable iff (!rst_n) ack && req_core |=> ack);
 
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!core_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n)
       tap_req && !tap_done |=> tap_req && $stable(
       tap_write
   ) && $stable(
@@ -370,10 +364,10 @@ module amb_tap_bridge
   ));
 
   a_done_needs_request :
-  assert property (@(posedge clk) disable iff (!core_rst_n) tap_done |-> tap_req);
+  assert property (@(posedge clk) disable iff (!rst_n) tap_done |-> tap_req);
 
   a_no_access_while_acknowledged :
-  assert property (@(posedge clk) disable iff (!core_rst_n) !(tap_req && ack));
+  assert property (@(posedge clk) disable iff (!rst_n) !(tap_req && ack));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -1,18 +1,30 @@
 #!/usr/bin/env bash
+# Builds tb_access per build and runs it from random initial state on fixed seeds.
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 out="${BUILD_DIR:-$root/build}/unit_access"
 builds="${BUILDS:-0 1 4}"
+seeds="${SEEDS:-$(seq -s " " 1 32)}"
 status=0
 for build in $builds; do
   dir="$out/build$build"
   mkdir -p "$dir"
   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique \
     -GBUILD="$build" --top-module tb_access -Mdir "$dir" -o tb_access \
     "$root/rtl/pkg/amb_pkg.sv" -F "$root/rtl/hub/access.f" "$here/tb_access.sv" > "$dir/build.log" 2>&1 \
     || { echo "FAIL tb_access build $build: compile, see $dir/build.log"; status=1; continue; }
-  "$dir/tb_access" | tee "$dir/run.log" | grep -E "^(PASS|FAIL)|ERROR|Assertion" || true
-  grep -q "^PASS" "$dir/run.log" || status=1
+  for seed in $seeds; do
+    log="$dir/run_seed$seed.log"
+    "$dir/tb_access" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || true
+    if grep -q "^PASS" "$log"; then
+      echo "seed $seed: $(grep -m1 '^PASS' "$log")"
+    else
+      echo "seed $seed: FAIL tb_access build $build, see $log"
+      grep -m3 -E "^FAIL|ERROR|Assertion|%Error" "$log" || true
+      status=1
+    fi
+  done
 done
 exit $status

@@ -26,9 +26,10 @@ module tb_access
 
   // DUT PINS
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic core_rst_n;
   logic tck = 1'b0;
-  logic trst_n = 1'b0;
+  logic trst_n = 1'b1;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   logic tdo;
@@ -109,8 +110,23 @@ module tb_access
   int errors = 0;
   int checks = 0;
 
-  // CLOCK
+  // CLOCK AND RESETS
   always #(ClkHalf) clk = ~clk;
+
+  // Both resets fall at 1 ps, so that run.sh can start every flop from a random value. The core
+  // reset reaches the units through a synchronizer, as in the hub, whose output can start low
+  // without a falling edge.
+  initial begin
+    #1;
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
+  end
+
+  amb_rst_sync u_core_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_n_sync(core_rst_n)
+  );
 
   // DUT
   amb_tap #(
@@ -140,7 +156,7 @@ module tb_access
       .access_capture_value(access_capture_value),
       .status_capture_value(status_capture_value),
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (core_rst_n),
       .tap_req             (tap_req),
       .tap_write           (tap_write),
       .tap_addr            (tap_addr),
@@ -155,7 +171,7 @@ module tb_access
       .CFG(CFG)
   ) u_regs (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (core_rst_n),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),
@@ -301,12 +317,13 @@ module tb_access
   int pops_seen = 0;
   int clears_seen = 0;
 
+  // The FIFO ignores the register file's outputs while in reset, as the hub's does
   always @(posedge clk) begin
-    if (fifo_pop) begin
+    if (core_rst_n && fifo_pop) begin
       pops_seen++;
       if (fifo_queue.size() > 0) void'(fifo_queue.pop_front());
     end
-    if (fifo_clear) begin
+    if (core_rst_n && fifo_clear) begin
       clears_seen++;
       fifo_queue.delete();
     end
@@ -433,14 +450,17 @@ module tb_access
   // TAP MASTER
   logic tdo_enabled;
   int   tdo_enable_errors = 0;
+  int   tdo_idle_high = 0;
 
-  // TDO is sampled just before the rising edge, as a tester does.
+  // TDO is sampled just before the rising edge, as a tester does. Outside Shift-IR and Shift-DR
+  // it must be 0.
   task automatic tap_step(input logic tms_value, input logic tdi_value, output logic tdo_value);
     tms = tms_value;
     tdi = tdi_value;
     #(TckHalf);
     tdo_value = tdo;
     tdo_enabled = tdo_en;
+    if (trst_n && !tdo_en && tdo !== 1'b0) tdo_idle_high++;
     tck = 1'b1;
     #(TckHalf);
     tck = 1'b0;
@@ -486,6 +506,21 @@ module tb_access
     tap_step(1'b1, 1'b0, bit_out);
     if (tdo_enabled) tdo_enable_errors++;
     tap_step(1'b0, 1'b0, bit_out);
+  endtask
+
+  // Scan that stops in Update-DR just after the falling edge there, where the access starts
+  task automatic tap_scan_to_update(input logic start, input logic write, input logic [15:0] addr,
+                                    input logic [31:0] data);
+    logic bit_out;
+    logic [63:0] value;
+    value = access_word(start, write, addr, data);
+    tap_step(1'b1, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    for (int i = 0; i < int'(TAP_ACCESS_W); i++) begin
+      tap_step(i == int'(TAP_ACCESS_W) - 1, value[i], bit_out);
+    end
+    tap_step(1'b1, 1'b0, bit_out);
   endtask
 
   task automatic tap_select(input logic [IR_W-1:0] instruction);
@@ -635,6 +670,8 @@ module tb_access
       last_waits++;
     end
     check(pready && !pslverr, "access pending over reset release completes");
+    // Out of reset on the third edge after the release, then the one wait state of a register
+    check(last_waits <= 4, $sformatf("PREADY %0d edges after the reset release", last_waits));
     check_value(prdata, IdValue, "ID read across reset release");
     @(negedge clk);
     psel = 1'b0;
@@ -778,9 +815,9 @@ module tb_access
     check_value(store_lo[5], 32'h1200_0078 | (32'hA000_0005 & 32'h00FF_FF00), "store merge");
     apb_expect(REG_PROG_DESC_LO + 16'd40, 32'h1200_0078 | (32'hA000_0005 & 32'h00FF_FF00),
                "PROG_DESC_LO partial write");
-    apb_write(REG_PROG_DESC_HI + 16'd40, 32'h0000_3011);
-    apb_expect(REG_PROG_DESC_HI + 16'd40, 32'h3011, "PROG_DESC_HI");
-    check_value(store_hi[5], 32'h3011, "store written");
+    apb_write(REG_PROG_DESC_HI + 16'd40, 32'h0000_2011);
+    apb_expect(REG_PROG_DESC_HI + 16'd40, 32'h2011, "PROG_DESC_HI");
+    check_value(store_hi[5], 32'h2011, "store written");
     apb_write(REG_PROG_TABLE + 16'd8, 32'h0000_0A05);
     apb_expect(REG_PROG_TABLE + 16'd8, 32'h0A05, "PROG_TABLE 2");
     check(prog_base[2] == 6'd5 && prog_last[2] == 5'd10, "PROG_TABLE drives the scheduler table");
@@ -813,6 +850,36 @@ module tb_access
     apb_write(RegGroupCfg1, 32'h0000_00C1, 1'b1);
     apb_write(RegGroupCfg1, 32'h0000_0001, 1'b1);
     apb_expect(RegGroupCfg1, (NumGroups > 1) ? 32'h201 : 32'd0, "GROUP_CFG unchanged after errors");
+
+    // Descriptor codes and table ranges outside the element descriptor rules, on entry 3
+    apb_read(REG_PROG_DESC_LO + 16'd24, value);
+    apb_write(REG_PROG_DESC_LO + 16'd24, 32'h0000_000C, 1'b1);  // kind 6 in operation 0
+    apb_write(REG_PROG_DESC_LO + 16'd24, 32'hE000_0000, 1'b1);  // kind 7 in operation 7
+    apb_write(REG_PROG_DESC_LO + 16'd24, 32'h0000_0D00, 1'b1, 4'b0010);  // merged kind 6
+    apb_expect(REG_PROG_DESC_LO + 16'd24, value, "PROG_DESC_LO unchanged after errors");
+    apb_write(REG_PROG_DESC_LO + 16'd24, 32'hAAAA_AAAA);  // PAUSE in every operation
+    apb_expect(REG_PROG_DESC_LO + 16'd24, 32'hAAAA_AAAA, "PROG_DESC_LO with kind 5");
+    apb_read(REG_PROG_DESC_HI + 16'd24, value);
+    apb_write(REG_PROG_DESC_HI + 16'd24, 32'h0000_0050, 1'b1);  // amode 5
+    apb_write(REG_PROG_DESC_HI + 16'd24, 32'h0000_0070, 1'b1);  // amode 7
+    apb_write(REG_PROG_DESC_HI + 16'd24, 32'h0000_0500, 1'b1);  // background 5
+    apb_write(REG_PROG_DESC_HI + 16'd24, 32'h0000_0700, 1'b1);  // background 7
+    apb_write(REG_PROG_DESC_HI + 16'd24, 32'h0000_3000, 1'b1);  // order 3
+    apb_write(REG_PROG_DESC_HI + 16'd24, 32'h0000_3000, 1'b1, 4'b0010);  // merged order 3
+    apb_expect(REG_PROG_DESC_HI + 16'd24, value, "PROG_DESC_HI unchanged after errors");
+    apb_write(REG_PROG_DESC_HI + 16'd24, 32'h0000_24C7);  // the largest codes
+    apb_expect(REG_PROG_DESC_HI + 16'd24, 32'h24C7, "PROG_DESC_HI with the largest codes");
+    apb_write(REG_PROG_TABLE + 16'd4, 32'h0000_003F);  // entry 63, one element
+    apb_write(REG_PROG_TABLE + 16'd4, 32'h0000_013F, 1'b1);  // base + count 65
+    apb_write(REG_PROG_TABLE + 16'd4, 32'h0000_1F00, 1'b1, 4'b0010);  // merged 63 + 32
+    apb_write(REG_PROG_TABLE + 16'd4, 32'h0000_1F21, 1'b1);  // 33 + 32
+    apb_expect(REG_PROG_TABLE + 16'd4, 32'h003F, "PROG_TABLE unchanged after errors");
+    apb_write(REG_PROG_TABLE + 16'd4, 32'h0000_1F20);  // 32 + 32 ends the store
+    apb_expect(REG_PROG_TABLE + 16'd4, 32'h1F20, "PROG_TABLE up to the last entry");
+    check(prog_base[1] == 6'd32 && prog_last[1] == 5'd31, "PROG_TABLE 1 drives the scheduler");
+    apb_write(REG_PROG_TABLE + 16'd4, 32'h0000_0000);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "rejected descriptor values");
+    apb_write(REG_ERR_STATUS, 32'hF);
     if (NumGroups < MAX_GROUPS) begin
       apb_write(REG_GROUP_CFG + 16'(8 * NumGroups), 32'h201, 1'b1);
       apb_write(REG_GROUP_TIMEOUT + 16'(8 * NumGroups), 32'h5, 1'b1);
@@ -1041,6 +1108,9 @@ module tb_access
     tap_read_expect(REG_ID, IdValue, "TAP read of ID");
     tap_read_expect(REG_TOGGLE_BUDGET, 32'hABFF, "TAP read of a shadow");
     tap_write_expect(RegUnmapped, 32'h1, 1'b1, "TAP write to an unmapped address");
+    tap_write_expect(REG_PROG_DESC_HI + 16'd8, 32'h0000_3000, 1'b1, "TAP PROG_DESC_HI order 3");
+    tap_write_expect(REG_PROG_TABLE, 32'h0000_1F30, 1'b1, "TAP PROG_TABLE past the store");
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "TAP illegal writes");
     apb_write(REG_ERR_STATUS, 32'hF);
 
     // Poll before ready
@@ -1125,6 +1195,44 @@ module tb_access
     tap_idle(10);
     check(pops_seen == count_before + 1 && fifo_queue.size() == 1, "POP performed exactly once");
     tap_read_expect(REG_FIFO_STATUS, 32'd1, "one record left");
+    fifo_queue.delete();
+
+    // trst_n held over TCK rising edges while the core performs a slow read
+    collar_delay = 600;
+    count_before = collar_requests;
+    tap_scan(1'b1, 1'b0, REG_COLLAR_WINDOW + 16'd12, '0, value);
+    tap_idle(3);
+    check(collar_requests == count_before + 1, "slow read in flight before trst_n");
+    trst_n = 1'b0;
+    tap_step(1'b1, 1'b0, unused);
+    tap_step(1'b1, 1'b0, unused);
+    trst_n = 1'b1;
+    tap_idle(2);
+    tap_select(IR_REG_ACCESS);
+    tap_poll(value);
+    check(value[CapLost] && !value[CapReady], "lost after trst_n over TCK edges");
+    wait (collar_requests == count_before + 1 && !collar_busy);
+    tap_idle(10);
+    tap_poll(value);
+    check(!value[CapLost] && !value[CapReady], "lost reported once, dropped result never shown");
+    check(collar_requests == count_before + 1, "read dropped by trst_n performed once");
+    collar_delay = 12;
+
+    // trst_n right after the falling edge in Update-DR, where the POP starts
+    for (int n = 0; n < 2; n++) fifo_queue.push_back(make_record(n));
+    count_before = pops_seen;
+    tap_scan_to_update(1'b1, 1'b1, REG_FIFO_POP, '0);
+    #100;
+    trst_n = 1'b0;
+    tap_step(1'b1, 1'b0, unused);
+    trst_n = 1'b1;
+    tap_idle(4);
+    wait_clk(20);
+    check(pops_seen == count_before, "POP the core never saw is not performed");
+    tap_select(IR_REG_ACCESS);
+    tap_poll(value);
+    check(value[CapLost] && !value[CapReady], "lost after trst_n in Update-DR");
+    tap_read_expect(REG_FIFO_STATUS, 32'd2, "both records left");
     fifo_queue.delete();
   endtask
 
@@ -1344,6 +1452,8 @@ module tb_access
     test_reset_parity();
     test_same_cycle();
     check(tdo_enable_errors == 0, $sformatf("tdo_en wrong on %0d shift edges", tdo_enable_errors));
+    check(tdo_idle_high == 0, $sformatf("tdo high outside a shift state on %0d edges",
+                                        tdo_idle_high));
     wait_clk(10);
     if (errors == 0) begin
       $display("PASS tb_access build %0d: %0d checks", BUILD, checks);

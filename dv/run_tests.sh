@@ -69,14 +69,41 @@ build_one() {
   local dir="$out/b$b"
   mkdir -p "$dir"
   rm -f "$dir/obj/tb"
+  # The 64-collar build is about 60 MB of C++ and runs only short tests, so it compiles unoptimised.
+  local opt=$CXX_OPT
+  [ "$b" = 4 ] && opt=${CXX_OPT_WIDE:--O0}
   timeout "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
     --top-module tb_top -GBUILD="$b" +incdir+dv/tests +incdir+dv/tb +incdir+dv/model \
     "${defines[@]}" "${sources[@]}" \
-    -CFLAGS "$CXX_OPT" --build-jobs "$JOBS" -Mdir "$dir/obj" -o tb \
+    -CFLAGS "$opt" --build-jobs "$JOBS" -Mdir "$dir/obj" -o tb \
     >"$dir/build.log" 2>&1
   echo $? >"$dir/build.rc"
 }
+
+# UNIT TESTBENCHES
+# Each dv/unit/<name>/run.sh builds and runs its own bench and exits non-zero on a failure. They
+# run beside the top-level builds, two at a time. UNITS selects them (default all, "none" skips).
+unit_names=()
+for script in dv/unit/*/run.sh; do
+  name=$(basename "$(dirname "$script")")
+  if [ "${UNITS:-all}" = all ] || [[ " ${UNITS:-} " == *" $name "* ]]; then unit_names+=("$name"); fi
+done
+mkdir -p "$out/unit"
+run_units() {
+  local name
+  for name in "${unit_names[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge 2 ]; do wait -n; done
+    (
+      BUILD_DIR="$out/unit" JOBS=2 timeout "$BUILD_TIMEOUT" bash "dv/unit/$name/run.sh" \
+        >"$out/unit/$name.log" 2>&1
+      echo $? >"$out/unit/$name.rc"
+    ) &
+  done
+  wait
+}
+run_units &
+units_pid=$!
 
 for b in $builds; do
   build_one "$b"
@@ -169,10 +196,26 @@ for t in "${tests[@]}"; do
   run_one $t &
 done
 wait
+wait "$units_pid"
 
 # REPORT
 passed=0
 failed=0
+for name in "${unit_names[@]}"; do
+  rc=$(cat "$out/unit/$name.rc" 2>/dev/null || echo missing)
+  known=""
+  [ -f dv/known_issues.txt ] && known=$(awk -v n="unit:$name" '$1 == n {print; exit}' dv/known_issues.txt)
+  if [ "$rc" = 0 ]; then
+    echo "PASS unit $name"
+    passed=$((passed + 1))
+  elif [ -n "$known" ]; then
+    echo "KNOWN unit $name: see $out/unit/$name.log"
+  else
+    echo "FAIL unit $name (exit $rc)"
+    grep -m3 -E 'FAIL|ERROR|%Error' "$out/unit/$name.log" | sed 's/^/  /'
+    failed=$((failed + 1))
+  fi
+done
 for t in "${tests[@]}"; do
   read -r b name seed <<<"$t"
   result=$(cat "$out/run/${name}_b${b}_s${seed}.result" 2>/dev/null || echo "FAIL no result")

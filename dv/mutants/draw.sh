@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Draw one unit's share of mutant lines and append them to the table: draw.sh UNIT
+set -eu -o pipefail
+cd "$(dirname "$0")/../.."
+unit=$1
+table=dv/mutants/mutants.tsv
+row=$(grep -E "^$unit[[:space:]]" dv/mutants/units.txt) || { echo "unknown unit $unit" >&2; exit 1; }
+read -r _ share test files <<<"$(echo "$row" | awk '{printf "%s %s %s ", $1, $2, $3; for (i = 4; i <= NF; i++) printf "%s ", $i}')"
+[ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >"$table"
+if grep -qP "^[0-9]+\t$unit\t" "$table"; then
+  echo "unit $unit already drawn" >&2
+  exit 1
+fi
+
+# Candidate lines: statements inside the logic, before the assertion section
+candidates=$(mktemp)
+for f in $files; do
+  [ -f "$f" ] || { echo "missing $f" >&2; exit 1; }
+  awk -v file="$f" '
+    /\/\/ ASSERTIONS/ { stop = 1 }
+    stop { next }
+    /^[[:space:]]*(\/\/|$)/ { next }
+    /^[[:space:]]*(module|endmodule|import|parameter|localparam|input|output|logic|typedef|function|endfunction|task|endtask|begin|end|else|endcase|default|genvar|`)/ { next }
+    /(assert|assume|cover|property|genvar|\$(display|error|fatal|warning))/ { next }
+    /(==|!=|&&|\|\||<|>|\+|-|~|!|&|\||\^|1'\''b[01])/ {
+      kind = ($0 ~ /(if \(|case|state|valid|ready|_en\b|busy|done|credit|stall|start|abort|count|==|!=|<|>)/) ? "control" : "data"
+      printf "%s\t%d\t%s\n", kind, NR, file
+    }' "$f" >>"$candidates"
+done
+
+# Half of every two units' shares are control lines
+ncontrol=$(((share + 1) / 2))
+case "$unit" in access | addr_gen | collar | bira | online) ncontrol=$((share - share / 2)) ;; *) ncontrol=$((share / 2)) ;; esac
+ndata=$((share - ncontrol))
+seed_stream() { yes "algedi-mbist-$unit"; }
+
+# Fixed operator list, tried in order from a start drawn from the file and line
+ops=(' == / != ' ' != / == ' ' && / || ' ' || / && ' ' < / <= ' ' > / >= ' "1'b1/1'b0" "1'b0/1'b1" ' + / - ' ' - / + ' ' & / | ' ' | / & ' ' ^ / & ' '(!/(' '(~/(' ' = !/ = ' ' = ~/ = ')
+mutate() {
+  local file=$1 line=$2 old start k op from to
+  old=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//')
+  start=$(printf '%s' "$file:$line" | cksum | awk '{print $1}')
+  for k in $(seq 0 $((${#ops[@]} - 1))); do
+    op=${ops[$(((start + k) % ${#ops[@]}))]}
+    from=${op%%/*}
+    to=${op#*/}
+    if [[ "$old" == *"$from"* ]]; then
+      printf '%s\t%s\n' "$old" "${old/"$from"/"$to"}"
+      return 0
+    fi
+  done
+  return 1
+}
+
+# Walk each kind's shuffled lines and keep the first ones an operator applies to
+next_id=$(($(awk -F'\t' 'NR > 1 { if ($1 > m) m = $1 } END { print m + 0 }' "$table") + 1))
+for pick in "control $ncontrol" "data $ndata"; do
+  read -r kind want <<<"$pick"
+  taken=0
+  while IFS=$'\t' read -r _ line file; do
+    [ "$taken" -lt "$want" ] || break
+    pair=$(mutate "$file" "$line") || continue
+    case "$file" in
+      rtl/hub/amb_fail_fifo.sv) row_test=unit:fifo ;;
+      *) row_test=$test ;;
+    esac
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$kind" "$file" "$line" "$pair" "$row_test" >>"$table"
+    next_id=$((next_id + 1))
+    taken=$((taken + 1))
+  done < <(grep -P "^$kind\t" "$candidates" | shuf --random-source=<(seed_stream) || true)
+done
+rm -f "$candidates"
+grep -P "^[0-9]+\t$unit\t" "$table"

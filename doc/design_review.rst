@@ -94,7 +94,9 @@ the known issues list (``dv/known_issues.txt``) until it does.
      - medium
      - Four states per cycle, and a queue sized from the worst shortfall over any window, which the
        reference model computes per shape.
-     - planned: LFSR cases in ``amb_engine_tb`` on every depth of the sweep
+     - ``amb_engine_tb`` (LFSR up and down, one-operation elements, on the unit bench's shapes and
+       a width-15 raw space, no bubble). The shortfall over every depth was computed once outside
+       the test suite, and per-shape sizing by the model is still open (known issues).
    * - DR-10
      - A TAP poll that captured ready low had to scan again, which started a new access. A read of
        the FIFO's last word popped it, so the rescan tore entry k and lost entry k+1, and an APB read

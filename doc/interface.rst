@@ -357,8 +357,9 @@ Bit  Name                Meaning
 10   FUSE_BUSY           Fuse load or programming in progress. In this release high only while FUSE_STATE is 0.
 ===  ==================  ===============================================================
 
-A run passes when every group enabled in it ends in PASS. A run with no enabled group passes. A
-group that is skipped, times out, fails or is aborted makes the run fail.
+A run passes when every group enabled in it ends in PASS or, having no collars, in IDLE. A run with
+no enabled group passes. A group that is skipped, times out, fails or is aborted makes the run
+fail.
 
 Interrupt
 ~~~~~~~~~

@@ -47,6 +47,15 @@ virtual class amb_fault;
                                           amb_word_t value);
     return value;
   endfunction
+
+  // Time passing before an access of the array in this cycle
+  virtual function void age(amb_fault_array array, longint cycle);
+  endfunction
+
+  // A completed access and the words it selected
+  virtual function void observe(amb_fault_array array, bit is_read, int unsigned targets[$],
+                                longint cycle);
+  endfunction
 endclass
 
 // STUCK-AT
@@ -306,5 +315,94 @@ class amb_fault_decoder_delay extends amb_fault;
       result[line] = array.decode_addr[port][line];
     end
     return result;
+  endfunction
+endclass
+
+// DATA RETENTION
+// The same section of the high-reliability SRAM document lists data retention among the static
+// faults: the cell keeps one value only for a limited time. Here a cell that was written with
+// value loses it hold cycles after that write and reads the opposite value from then on. A
+// pause element between the write and the read exposes it. The time of the last write lives in
+// the array, so that copies of the array age on their own.
+class amb_fault_retention extends amb_fault;
+  int unsigned word;
+  int unsigned bit_index;
+  bit value;
+  longint hold;
+
+  function new(int unsigned word, int unsigned bit_index, bit value, longint hold);
+    super.new("retention");
+    this.word = word;
+    this.bit_index = bit_index;
+    this.value = value != 0;
+    this.hold = hold;
+  endfunction
+
+  virtual function string describe();
+    return $sformatf("DRF%0d word %0d bit %0d after %0d cycles", value, word, bit_index, hold);
+  endfunction
+
+  virtual function void cover_words(inout int unsigned words[$]);
+    words.push_back(word);
+  endfunction
+
+  // A cell never written since injection counts from its first access
+  virtual function void age(amb_fault_array array, longint cycle);
+    if (!array.fault_state.exists(id)) begin
+      array.fault_state[id] = cycle;
+      return;
+    end
+    if (array.get_bit(word, bit_index) == value && cycle - array.fault_state[id] > hold)
+      array.set_bit(word, bit_index, !value);
+  endfunction
+
+  virtual function void observe(amb_fault_array array, bit is_read, int unsigned targets[$],
+                                longint cycle);
+    if (is_read) return;
+    foreach (targets[k])
+      if (targets[k] == word && array.get_bit(word, bit_index) == value)
+        array.fault_state[id] = cycle;
+  endfunction
+endclass
+
+// READ DISTURB
+// A hammer read repeats one read in consecutive cycles. This cell flips after threshold reads of
+// its word in a row, so the read with repeat index threshold is the first to fail, and a hammer
+// of threshold repeats or fewer leaves it intact. An access to any other word, or a write to
+// this one, starts the count again.
+class amb_fault_read_disturb extends amb_fault;
+  int unsigned word;
+  int unsigned bit_index;
+  int unsigned threshold;
+
+  function new(int unsigned word, int unsigned bit_index, int unsigned threshold);
+    super.new("read-disturb");
+    this.word = word;
+    this.bit_index = bit_index;
+    this.threshold = threshold;
+  endfunction
+
+  virtual function string describe();
+    return $sformatf("RDF word %0d bit %0d after %0d reads", word, bit_index, threshold);
+  endfunction
+
+  virtual function void cover_words(inout int unsigned words[$]);
+    words.push_back(word);
+  endfunction
+
+  virtual function void observe(amb_fault_array array, bit is_read, int unsigned targets[$],
+                                longint cycle);
+    bit hit = 1'b0;
+    longint count;
+    foreach (targets[k]) if (targets[k] == word) hit = 1'b1;
+    count = array.fault_state.exists(id) ? array.fault_state[id] : 0;
+    if (!is_read || !hit) begin
+      array.fault_state[id] = 0;
+      return;
+    end
+    count++;
+    if (count == longint'(threshold))
+      array.set_bit(word, bit_index, !array.get_bit(word, bit_index));
+    array.fault_state[id] = count;
   endfunction
 endclass

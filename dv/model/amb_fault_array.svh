@@ -3,6 +3,14 @@
 // carry the cycle number so that the dynamic faults can see back-to-back operations. A 1R1W
 // macro reads before it writes in the same cycle and has one decoder per port.
 class amb_fault_array;
+  typedef struct {
+    longint cycle;
+    bit write;
+    int unsigned word;
+    amb_word_t data;
+    amb_word_t mask;
+  } amb_port_access_t;
+
   int unsigned words;
   int unsigned io_w;
   int unsigned mux;
@@ -20,11 +28,16 @@ class amb_fault_array;
   longint decode_cycle[2];
   int unsigned decode_addr[2];
 
+  // State of faults that remember earlier accesses, by fault id
+  longint fault_state[int unsigned];
+
   // Counters and access trace seen by tests
   longint reads;
   longint writes;
   bit trace_on;
   longint trace_cycle[$];
+  bit access_log_on;  // keep every access with its word and write data in access_log
+  amb_port_access_t access_log[$];
 
   function new(int unsigned words, int unsigned io_w, int unsigned mux, bit two_port,
                int unsigned collar = 0, bit spare = 0);
@@ -39,6 +52,7 @@ class amb_fault_array;
     reads = 0;
     writes = 0;
     trace_on = 1'b0;
+    access_log_on = 1'b0;
   endfunction
 
   function void reset_history();
@@ -82,6 +96,7 @@ class amb_fault_array;
     copy.write_line = write_line;
     copy.decode_cycle = decode_cycle;
     copy.decode_addr = decode_addr;
+    copy.fault_state = fault_state;
     return copy;
   endfunction
 
@@ -128,6 +143,7 @@ class amb_fault_array;
 
   function void clear_faults();
     faults.delete();
+    fault_state.delete();
   endfunction
 
   function void enforce_all();
@@ -156,26 +172,32 @@ class amb_fault_array;
   function amb_word_t read(longint cycle, int unsigned addr);
     int unsigned targets[$];
     amb_word_t value;
+    foreach (faults[k]) faults[k].age(this, cycle);
     select(1'b1, addr, cycle, targets);
     value = targets.size() == 0 ? '0 : io_mask();
     foreach (targets[k]) value &= cells[targets[k]];
     foreach (faults[k]) value = faults[k].filter_read(this, cycle, value);
     value &= io_mask();
+    foreach (faults[k]) faults[k].observe(this, 1'b1, targets, cycle);
     read_cycle = cycle;
     read_out = value;
     reads++;
     if (trace_on) trace_cycle.push_back(cycle);
+    if (access_log_on) log_port(cycle, 1'b0, addr, '0, '0);
     return value;
   endfunction
 
   function void write(longint cycle, int unsigned addr, amb_word_t data, amb_word_t mask);
     int unsigned targets[$];
+    foreach (faults[k]) faults[k].age(this, cycle);
     select(1'b0, addr, cycle, targets);
     foreach (targets[k]) write_word(targets[k], data, mask);
+    foreach (faults[k]) faults[k].observe(this, 1'b0, targets, cycle);
     write_cycle = cycle;
     write_line = data & io_mask();
     writes++;
     if (trace_on && read_cycle != cycle) trace_cycle.push_back(cycle);
+    if (access_log_on) log_port(cycle, 1'b1, addr, data & mask & io_mask(), mask & io_mask());
   endfunction
 
   function void write_word(int unsigned word, amb_word_t data, amb_word_t mask);
@@ -187,6 +209,17 @@ class amb_fault_array;
     cells[word] = new_value;
     foreach (faults[k]) faults[k].after_write(this, word, old_value, new_value);
     enforce_all();
+  endfunction
+
+  function void log_port(longint cycle, bit write, int unsigned word, amb_word_t data,
+                         amb_word_t mask);
+    amb_port_access_t entry;
+    entry.cycle = cycle;
+    entry.write = write;
+    entry.word = word;
+    entry.data = data;
+    entry.mask = mask;
+    access_log.push_back(entry);
   endfunction
 
   // Fault-free view, for scoreboards that check plain memory behaviour

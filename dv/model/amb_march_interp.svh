@@ -3,6 +3,13 @@
 // access per cycle inside an element, boundary_gap idle cycles between elements, pause elements
 // idle for the programmed time. It returns the fail records in issue order.
 class amb_march_interp;
+  typedef struct {
+    longint cycle;
+    bit write;
+    int unsigned addr;
+    amb_word_t data;  // written, or expected by a read
+  } amb_access_t;
+
   amb_shape_t shape;
   int unsigned collar;
   amb_fault_array main_start;
@@ -11,11 +18,14 @@ class amb_march_interp;
   amb_fault_array spare_array;
   amb_run_param_t param;
   int unsigned boundary_gap;
+  int unsigned boundary_gaps[$];  // idle cycles before element e, where given
   bit repaired_writes_spare_ios;  // repaired-mode writes also drive the spare IOs with 0
   bit swap_row_column;  // diagnosis only: run row-wise elements column-wise and the reverse
   longint cycle;
   longint accesses;
   amb_fail_t records[$];
+  bit log_on;  // keep every access in access_log
+  amb_access_t access_log[$];
 
   function new(amb_shape_t shape, int unsigned collar, amb_fault_array main_start,
                amb_fault_array spare_start = null);
@@ -29,6 +39,7 @@ class amb_march_interp;
     boundary_gap = 2;
     repaired_writes_spare_ios = 1'b0;
     swap_row_column = 1'b0;
+    log_on = 1'b0;
   endfunction
 
   // SHAPE
@@ -80,11 +91,18 @@ class amb_march_interp;
   endfunction
 
   // ADDRESS ORDER
+  // Index k of the binary and complement orders becomes an address through M: row-fast
+  // (col_fast 0) steps the row first, M(k) = (k mod rows) x mux + k / rows, and column-fast
+  // steps the mux select first, M(k) = k.
   function int unsigned index_to_addr(int unsigned index, int unsigned count, bit col_fast);
     int unsigned rows;
-    if (col_fast == swap_row_column || mux() == 1) return index;
+    if ((col_fast ^ swap_row_column) || mux() == 1) return index;
     rows = count / mux();
     return (index % rows) * mux() + index / rows;
+  endfunction
+
+  function int unsigned walk_base(int unsigned count);
+    return int'(param.walk_base) < count ? int'(param.walk_base) : 0;
   endfunction
 
   // Up sequence of an element; down runs it in reverse
@@ -98,10 +116,11 @@ class amb_march_interp;
       AMODE_BINARY: begin
         for (int unsigned i = 0; i < count; i++) seq.push_back(index_to_addr(i, count, elem.col_fast));
       end
+      // Gray codes are addresses as they stand, so their one-bit steps survive
       AMODE_GRAY: begin
         for (int unsigned i = 0; i < (1 << width); i++) begin
           int unsigned code = i ^ (i >> 1);
-          if (code < count) seq.push_back(index_to_addr(code, count, elem.col_fast));
+          if (code < count) seq.push_back(code);
         end
       end
       AMODE_COMPLEMENT: begin
@@ -112,24 +131,20 @@ class amb_march_interp;
         if (count % 2 == 1) seq.push_back(index_to_addr((count - 1) / 2, count, elem.col_fast));
       end
       AMODE_LFSR: begin
-        int unsigned bits;
-        int unsigned state;
-        bits = width < 6 ? 6 : width;
-        seq.push_back(0);
-        state = 1;
-        for (longint k = 0; k < (longint'(1) << bits) - 1; k++) begin
+        int unsigned state = 0;
+        for (longint k = 0; k < (longint'(1) << width); k++) begin
           if (state < count) seq.push_back(state);
-          state = lfsr_next(state, bits);
+          state = lfsr_next(state, width);
         end
       end
       AMODE_WALKING: begin
-        for (int unsigned j = 1; j <= width; j++) begin
-          int unsigned base = int'(param.walk_base);
-          int unsigned partner = base + (1 << (j - 1));
-          if (partner < count && base < count) begin
-            seq.push_back(base);
-            seq.push_back(partner);
-          end
+        int unsigned base = walk_base(count);
+        int unsigned lines = 0;
+        while (longint'(base) + (longint'(1) << lines) < longint'(count)) lines++;
+        if (lines == 0) seq.push_back(base);
+        for (int unsigned j = 0; j < lines; j++) begin
+          seq.push_back(base);
+          seq.push_back(base + (1 << j));
         end
       end
       default: $fatal(1, "address mode %0d is not defined", elem.amode);
@@ -141,7 +156,8 @@ class amb_march_interp;
     if (elem.order == ORDER_DOWN) seq.reverse();
   endfunction
 
-  // Fibonacci register shifting left; the new bit 0 is the XOR of the tapped bits
+  // Fibonacci register shifting left. The z term splices the all-zero state in after
+  // 2^(n-1), so the register steps through all 2^n values.
   static function int unsigned lfsr_mask(int unsigned bits);
     case (bits)
       6: return 'h30;
@@ -162,9 +178,50 @@ class amb_march_interp;
   endfunction
 
   static function int unsigned lfsr_next(int unsigned state, int unsigned bits);
+    bit feedback;
+    bit zero_low;
+    zero_low = (state & ((1 << (bits - 1)) - 1)) == 0;
+    feedback = ($countones(state & lfsr_mask(bits)) % 2 == 1) ^ zero_low;
+    return ((state << 1) & ((1 << bits) - 1)) | int'(feedback);
+  endfunction
+
+  // Plain register without the z term, for the primitive check
+  static function int unsigned lfsr_next_plain(int unsigned state, int unsigned bits);
     int unsigned feedback;
     feedback = $countones(state & lfsr_mask(bits)) % 2;
     return ((state << 1) | feedback) & ((1 << bits) - 1);
+  endfunction
+
+  // LFSR PREFETCH
+  // The generator steps four states per cycle from the start of the sequence and one address
+  // leaves the queue per cycle. The shortfall of a window of cycles is its length minus the
+  // in-range states it produces; worst is the largest over every window, opening over the
+  // windows that begin with the element.
+  static function void lfsr_shortfall(int unsigned count, bit down, output int worst,
+                                      output int opening);
+    int unsigned width = clog2u(count);
+    int unsigned states[$];
+    int unsigned state = 0;
+    int run;
+    int prefix;
+    for (longint k = 0; k < (longint'(1) << width); k++) begin
+      states.push_back(state);
+      state = lfsr_next(state, width);
+    end
+    if (down) states.reverse();
+    worst = 0;
+    opening = 0;
+    run = 0;
+    prefix = 0;
+    for (int unsigned b = 0; b < states.size(); b += 4) begin
+      int deficit = 1;
+      for (int unsigned k = b; k < b + 4 && k < states.size(); k++)
+        if (states[k] < count) deficit--;
+      run = run + deficit > deficit ? run + deficit : deficit;
+      if (run > worst) worst = run;
+      prefix += deficit;
+      if (prefix > opening) opening = prefix;
+    end
   endfunction
 
   // DATA BACKGROUND
@@ -192,10 +249,21 @@ class amb_march_interp;
   endfunction
 
   // ACCESSES
-  function amb_word_t do_read(int unsigned addr);
+  function void log_access(bit write, int unsigned addr, amb_word_t data);
+    amb_access_t entry;
+    if (!log_on) return;
+    entry.cycle = cycle;
+    entry.write = write;
+    entry.addr = addr;
+    entry.data = data;
+    access_log.push_back(entry);
+  endfunction
+
+  function amb_word_t do_read(int unsigned addr, amb_word_t expected);
     bit in_spare;
     int unsigned word;
     amb_word_t value;
+    log_access(1'b0, addr, expected);
     word = phys_word(addr, in_spare);
     value = in_spare ? spare_array.read(cycle, word) : main_array.read(cycle, word);
     cycle++;
@@ -210,6 +278,7 @@ class amb_march_interp;
     word = phys_word(addr, in_spare);
     mask = (mode == MODE_RAW || repaired_writes_spare_ios) ?
         (amb_word_t'(1) << io_w()) - 1 : compare_mask(mode);
+    log_access(1'b1, addr, data);
     if (in_spare) spare_array.write(cycle, word, data, mask);
     else main_array.write(cycle, word, data, mask);
     cycle++;
@@ -221,6 +290,7 @@ class amb_march_interp;
     main_array = main_start.clone();
     spare_array = spare_start != null ? spare_start.clone() : null;
     records.delete();
+    access_log.delete();
     cycle = 0;
     accesses = 0;
   endfunction
@@ -234,10 +304,11 @@ class amb_march_interp;
     for (int unsigned e = 0; e < prog.num_elems(); e++) begin
       amb_elem_t elem;
       int unsigned seq[$];
+      amb_word_t read_expected[int unsigned];  // latest read's expected data per address
       elem = prog.elems[e];
-      if (e != 0) cycle += boundary_gap;
+      if (e != 0) cycle += e < boundary_gaps.size() ? boundary_gaps[e] : boundary_gap;
       if (prog.is_pause(e)) begin
-        cycle += longint'(param.pause_cycles);
+        cycle += param.pause_cycles == 0 ? 1 : longint'(param.pause_cycles);
         continue;
       end
       up_sequence(elem, mode, seq);
@@ -245,13 +316,9 @@ class amb_march_interp;
         int unsigned position;
         int unsigned addr;
         amb_word_t base;
-        amb_word_t last_expected;
-        bit have_read;
         position = elem.order == ORDER_DOWN ? seq.size() - 1 - step : step;
         addr = seq[position];
         base = background(elem.bg, addr, position) & mask;
-        have_read = 1'b0;
-        last_expected = '0;
         for (int unsigned k = 0; k < prog.num_ops(e); k++) begin
           amb_op_t op;
           amb_word_t expected;
@@ -267,17 +334,18 @@ class amb_march_interp;
               first = 0;
               for (int unsigned r = 0; r < count; r++) begin
                 amb_word_t diff;
-                diff = (do_read(addr) ^ expected) & mask;
+                diff = (do_read(addr, expected) ^ expected) & mask;
                 if (diff != 0 && fails == 0) first = r;
                 fails |= diff;
               end
               if (fails != 0) add_record(e, k, addr, op.kind == OP_READ ? 0 : first, fails);
-              last_expected = expected;
-              have_read = 1'b1;
+              read_expected[addr] = expected;
             end
             OP_WRITE: do_write(addr, expected, mode);
             OP_HAMMER_WRITE: for (int unsigned r = 0; r < repeats; r++) do_write(addr, expected, mode);
-            OP_INV_WRITE: do_write(addr, ~(have_read ? last_expected : base) & mask, mode);
+            // Walking revisits its base, so the latest read may be from an earlier visit
+            OP_INV_WRITE:
+            do_write(addr, ~(read_expected.exists(addr) ? read_expected[addr] : base) & mask, mode);
             default: ;
           endcase
         end
@@ -323,7 +391,9 @@ class amb_march_interp;
     alone = new(shape, collar, main_alone, spare_alone);
     alone.param = param;
     alone.boundary_gap = boundary_gap;
+    alone.boundary_gaps = boundary_gaps;
     alone.repaired_writes_spare_ios = repaired_writes_spare_ios;
+    alone.swap_row_column = swap_row_column;
     return alone;
   endfunction
 

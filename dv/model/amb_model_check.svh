@@ -62,51 +62,170 @@ class amb_model_check;
   endfunction
 
   // ADDRESS ORDERS
+  function amb_elem_t order_elem(amb_amode_e amode, bit col_fast,
+                                 amb_order_e order = ORDER_UP, amb_bg_e bg = BG_SOLID);
+    amb_elem_t elem = '0;
+    elem.amode = amode;
+    elem.col_fast = col_fast;
+    elem.order = order;
+    elem.bg = bg;
+    return elem;
+  endfunction
+
   function void test_orders();
     amb_march_interp interp = make_interp(SMALL);
-    amb_march_prog prog = new();
     int unsigned seq[$];
+    int unsigned down[$];
     bit seen[int unsigned];
     for (int amode = 0; amode < 4; amode++) begin
       for (int col_fast = 0; col_fast < 2; col_fast++) begin
         for (int mode = 1; mode <= 2; mode++) begin
-          amb_elem_t elem = '0;
-          elem.amode = amb_amode_e'(amode);
-          elem.col_fast = col_fast[0];
-          interp.addresses(elem, amb_mode_e'(mode), seq);
+          interp.addresses(order_elem(amb_amode_e'(amode), col_fast[0]), amb_mode_e'(mode), seq);
           seen.delete();
           foreach (seq[k]) seen[seq[k]] = 1'b1;
           check(seq.size() == interp.num_words(amb_mode_e'(mode)) &&
                 seen.size() == seq.size(),
                 $sformatf("order amode %0d col_fast %0d mode %0d visits each address once", amode,
                           col_fast, mode));
+          interp.addresses(order_elem(amb_amode_e'(amode), col_fast[0], ORDER_DOWN),
+                           amb_mode_e'(mode), down);
+          down.reverse();
+          check(down == seq, $sformatf("amode %0d down is the exact reverse of up", amode));
         end
       end
     end
-    // Every LFSR width runs through all its nonzero states
+    // Row-fast: the row steps first. SMALL has mux 4, so 64 rows in repaired mode, 66 in raw.
+    interp.addresses(order_elem(AMODE_BINARY, 1'b0), MODE_REPAIRED, seq);
+    check(seq[0] == 0 && seq[1] == 4 && seq[2] == 8 && seq[63] == 252 && seq[64] == 1 &&
+          seq[255] == 255, "binary row-fast M(k) = (k mod rows) x mux + k / rows");
+    interp.addresses(order_elem(AMODE_BINARY, 1'b0), MODE_RAW, seq);
+    check(seq[65] == 260 && seq[66] == 1 && seq[263] == 263, "raw row-fast counts spare rows");
+    interp.addresses(order_elem(AMODE_BINARY, 1'b1), MODE_REPAIRED, seq);
+    check(seq[0] == 0 && seq[1] == 1 && seq[4] == 4 && seq[255] == 255, "column-fast M(k) = k");
+    // Complement through M
+    interp.addresses(order_elem(AMODE_COMPLEMENT, 1'b0), MODE_REPAIRED, seq);
+    check(seq[0] == 0 && seq[1] == 255 && seq[2] == 4 && seq[3] == 251,
+          "complement row-fast pairs M(j) and M(N-1-j)");
+    interp.addresses(order_elem(AMODE_COMPLEMENT, 1'b1), MODE_REPAIRED, seq);
+    check(seq[0] == 0 && seq[1] == 255 && seq[2] == 1 && seq[3] == 254,
+          "complement column-fast pairs j and N-1-j");
+    // Gray ignores col_fast
+    interp.addresses(order_elem(AMODE_GRAY, 1'b0), MODE_REPAIRED, down);
+    interp.addresses(order_elem(AMODE_GRAY, 1'b1), MODE_REPAIRED, seq);
+    check(seq == down && seq[0] == 0 && seq[1] == 1 && seq[2] == 3 && seq[3] == 2 && seq[4] == 6,
+          "gray codes as they stand, whatever col_fast");
+    // LFSR of width 8 from 0, col_fast ignored
+    interp.addresses(order_elem(AMODE_LFSR, 1'b0), MODE_REPAIRED, seq);
+    check(seq[0] == 0 && seq[1] == 1 && seq[2] == 2 && seq[3] == 4 && seq[4] == 8 &&
+          seq[5] == 17 && seq[6] == 35 && seq[7] == 71 && seq[8] == 142 && seq[9] == 28 &&
+          seq[255] == 128, "LFSR width 8 sequence 0, 1, 2, 4, 8, 17, 35 ... 128");
+    interp.addresses(order_elem(AMODE_LFSR, 1'b1), MODE_REPAIRED, down);
+    check(seq == down, "LFSR ignores col_fast");
+    // Every width: 2^n values from 0, 2^(n-1) last; without z, period 2^n - 1
     for (int unsigned bits = 6; bits <= 17; bits++) begin
-      int unsigned state = 1;
+      int unsigned state = 0;
+      int unsigned last = 0;
       longint period = 0;
-      do begin
+      bit visited[int unsigned];
+      bit repeat_seen = 1'b0;
+      for (longint k = 0; k < (longint'(1) << bits); k++) begin
+        if (visited.exists(state)) repeat_seen = 1'b1;
+        visited[state] = 1'b1;
+        last = state;
         state = amb_march_interp::lfsr_next(state, bits);
+      end
+      check(!repeat_seen && state == 0 && last == (1 << (bits - 1)),
+            $sformatf("LFSR width %0d runs all %0d values from 0 and ends on 2^(n-1)", bits,
+                      1 << bits));
+      state = 1;
+      do begin
+        state = amb_march_interp::lfsr_next_plain(state, bits);
         period++;
       end while (state != 1 && period < (longint'(1) << bits));
       check(period == (longint'(1) << bits) - 1, $sformatf("LFSR width %0d period %0d", bits,
                                                            period));
     end
+    // LFSR of a non-power-of-two depth: width 7 for 100 words
+    interp = make_interp(make_shape(100, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0));
+    interp.addresses(order_elem(AMODE_LFSR, 1'b0), MODE_REPAIRED, seq);
+    check(seq.size() == 100 && seq[5] == 16 && seq[6] == 32 && seq[7] == 65 && seq[8] == 3 &&
+          seq[99] == 64, "LFSR of 100 words skips the states above 99");
+    // Walking: b, b+1, b, b+2, ... while b + 2^(j-1) < N
+    interp = make_interp(SMALL);
+    interp.param.walk_base = 17'd100;
+    interp.addresses(order_elem(AMODE_WALKING, 1'b0), MODE_REPAIRED, seq);
+    check(seq.size() == 16 && seq[0] == 100 && seq[1] == 101 && seq[2] == 100 && seq[3] == 102 &&
+          seq[14] == 100 && seq[15] == 228, "walking from 100 over 256 words: 8 pairs");
+    interp.addresses(order_elem(AMODE_WALKING, 1'b1, ORDER_DOWN), MODE_REPAIRED, seq);
+    check(seq[0] == 228 && seq[1] == 100 && seq[15] == 100, "walking down ends on the base");
+    interp.param.walk_base = 17'd255;
+    interp.addresses(order_elem(AMODE_WALKING, 1'b0), MODE_REPAIRED, seq);
+    check(seq.size() == 1 && seq[0] == 255, "walking from N-1 is the base alone");
+    interp.param.walk_base = 17'd300;
+    interp.addresses(order_elem(AMODE_WALKING, 1'b0), MODE_REPAIRED, seq);
+    check(seq.size() == 16 && seq[0] == 0 && seq[1] == 1 && seq[15] == 128,
+          "walking base at or above N falls back to 0");
+    interp.addresses(order_elem(AMODE_WALKING, 1'b0), MODE_RAW, seq);
+    check(seq.size() == 18 && seq[0] == 0 && seq[17] == 256, "raw walking reaches the spare rows");
     // Gray order of a non-power-of-two depth visits only in-range codes
     interp = make_interp(make_shape(640, 32, PORT_SP, 2, 1, 0, 0, 8, BIRA_WORD, 0));
-    begin
-      amb_elem_t elem = '0;
-      elem.amode = AMODE_GRAY;
-      interp.addresses(elem, MODE_REPAIRED, seq);
-      seen.delete();
-      foreach (seq[k]) begin
-        seen[seq[k]] = 1'b1;
-        check(seq[k] < 640, "gray address in range");
-      end
-      check(seen.size() == 640 && seq.size() == 640, "gray order covers 640 words");
+    interp.addresses(order_elem(AMODE_GRAY, 1'b0), MODE_REPAIRED, seq);
+    seen.delete();
+    foreach (seq[k]) begin
+      seen[seq[k]] = 1'b1;
+      check(seq[k] < 640, "gray address in range");
     end
+    check(seen.size() == 640 && seq.size() == 640, "gray order covers 640 words");
+  endfunction
+
+  // LFSR PREFETCH SHORTFALL
+  // The smallest depth of each width sets its worst case; 4 at width 17, and an element opens
+  // with a shortfall only in width 15, going down.
+  function void test_lfsr_shortfall();
+    int expect_worst[18] = '{0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 2, 2, 2, 2, 3, 2, 3, 4};
+    for (int unsigned bits = 6; bits <= 17; bits++) begin
+      int unsigned count = bits == 6 ? 64 : (1 << (bits - 1)) + 1;
+      for (int d = 0; d < 2; d++) begin
+        int worst;
+        int opening;
+        amb_march_interp::lfsr_shortfall(count, d[0], worst, opening);
+        check(worst == expect_worst[bits] && worst <= 4 &&
+              opening == ((bits == 15 && d == 1) ? 2 : 0),
+              $sformatf("LFSR %0d words %s: worst shortfall %0d, opening %0d", count,
+                        d == 1 ? "down" : "up", worst, opening));
+      end
+    end
+  endfunction
+
+  // 55/AA DATA
+  // The position in the up sequence decides the data: a down element starts at p = L - 1.
+  function void test_pair_data();
+    amb_march_interp interp = make_interp(SMALL);
+    amb_march_prog prog = new("pairs");
+    amb_word_t pattern_55 = 'h5555;
+    amb_word_t pattern_aa = 'hAAAA;
+    prog.add(ORDER_DOWN, "w0", BG_PAIR_55AA);
+    prog.add(ORDER_UP, "w0", BG_PAIR_55AA, AMODE_BINARY, 1'b0);
+    prog.add(ORDER_DOWN, "w1", BG_PAIR_55AA, AMODE_WALKING);
+    prog.add(ORDER_UP, "w0", BG_PAIR_55AA, AMODE_WALKING);
+    interp.log_on = 1'b1;
+    interp.run(prog, MODE_REPAIRED);
+    check(interp.access_log.size() == 256 + 256 + 16 + 16, "55/AA access count");
+    if (interp.access_log.size() != 256 + 256 + 16 + 16) return;
+    check(interp.access_log[0].addr == 255 && interp.access_log[0].data == pattern_aa,
+          "down element: first access p = 255 writes 0xAA");
+    check(interp.access_log[1].addr == 251 && interp.access_log[1].data == pattern_55,
+          "down element: second access p = 254 writes 0x55");
+    check(interp.access_log[256].addr == 0 && interp.access_log[256].data == pattern_55 &&
+          interp.access_log[257].addr == 4 && interp.access_log[257].data == pattern_aa,
+          "row-fast up element alternates although the mux select stays");
+    // Walking down with polarity 1: the last partner (odd) first, the base (even) last
+    check(interp.access_log[512].addr == 128 && interp.access_log[512].data == pattern_55 &&
+          interp.access_log[527].addr == 0 && interp.access_log[527].data == pattern_aa,
+          "walking down: partner p = 15, base p = 0, inverted");
+    check(interp.access_log[528].addr == 0 && interp.access_log[528].data == pattern_55 &&
+          interp.access_log[529].addr == 1 && interp.access_log[529].data == pattern_aa,
+          "walking up: base 0x55, partner 0xAA");
   endfunction
 
   // STUCK-AT AND TRANSITION
@@ -317,6 +436,52 @@ class amb_model_check;
     check(interp.accesses == 256 + 256 * 512, "hammer access count");
   endfunction
 
+  // RETENTION AND READ DISTURB
+  function void test_retention_disturb();
+    amb_march_prog pause_prog = new("pause");
+    amb_march_prog hammer_prog = new("hammer");
+    amb_march_interp interp;
+    amb_fault found[$];
+    amb_fault missed[$];
+    pause_prog.add(ORDER_UP, "w1");
+    pause_prog.add(ORDER_UP, "p");
+    pause_prog.add(ORDER_UP, "r1");
+    // A cell that holds 1 for 600 cycles: 256 words and a pause of 16 keep it, 1,000 lose it
+    interp = make_interp(SMALL);
+    begin
+      amb_fault_retention fault;
+      fault = new(word_of(interp, 40), 3, 1'b1, 600);
+      interp.main_start.inject(fault);
+    end
+    interp.param.pause_cycles = 16;
+    interp.predict_detected(pause_prog, MODE_REPAIRED, found, missed);
+    check(found.size() == 0, "retention kept over a short pause");
+    interp.param.pause_cycles = 1000;
+    interp.run(pause_prog, MODE_REPAIRED);
+    check(interp.records.size() == 1 && interp.records[0].elem == 2 &&
+          interp.records[0].addr == 40 && interp.records[0].fail_bits == 8,
+          "retention lost over a long pause, one record at element 2");
+    // A cell that flips after 5 reads in a row: a hammer of 5 repeats then w0 hides it, 6 finds it
+    hammer_prog.add(ORDER_UP, "w0");
+    hammer_prog.add(ORDER_UP, "h0,w0");
+    hammer_prog.add(ORDER_DOWN, "r0");
+    interp = make_interp(SMALL);
+    begin
+      amb_fault_read_disturb fault;
+      fault = new(word_of(interp, 9), 12, 5);
+      interp.main_start.inject(fault);
+    end
+    interp.param.hammer_count = 5;
+    interp.run(hammer_prog, MODE_REPAIRED);
+    check(interp.records.size() == 0, "read disturb hidden by a hammer of 5");
+    interp.param.hammer_count = 6;
+    interp.run(hammer_prog, MODE_REPAIRED);
+    check(interp.records.size() == 1 && interp.records[0].elem == 1 &&
+          interp.records[0].op == 0 && interp.records[0].first_repeat == 5 &&
+          interp.records[0].fail_bits == (1 << 12),
+          "read disturb found by a hammer of 6 at repeat 5");
+  endfunction
+
   // SCHEDULE
   function void test_schedule();
     amb_sched_model model = new(amb_build(BUILD_DEFAULT));
@@ -334,11 +499,14 @@ class amb_model_check;
     checks = 0;
     test_fault_free();
     test_orders();
+    test_pair_data();
+    test_lfsr_shortfall();
     test_stuck_transition();
     test_coupling();
     test_decoder();
     test_dynamic();
     test_hammer();
+    test_retention_disturb();
     test_schedule();
     return errors;
   endfunction

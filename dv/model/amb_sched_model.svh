@@ -1,64 +1,111 @@
 // SCHEDULE MODEL
 // Cycle counts of a run from the shape table and the scheduling rules: a group's width is the
-// sum of its collars' macro widths, and whenever a slot is free the lowest-numbered pending
-// group that fits in the unused toggle budget starts. A group wider than the whole budget is
-// skipped. Collars of a group run their programs back to back and the group ends when its
-// slowest collar ends.
+// sum of its collars' macro widths, and in each start window the lowest-numbered pending group
+// that fits in the unused toggle budget starts in a free slot. A group wider than the whole
+// budget is skipped. Collars of a group run their programs back to back and the group retires
+// when its slowest collar is done.
+//
+// The schedule's own steps take the cycles that the specification fixes. The collar's own
+// latencies (start, element turnaround and the drain of its last reads) are only bounded by the
+// specification, so they are nominal figures here, and the 2% tolerance covers them.
 class amb_sched_model;
   amb_cfg_t cfg;
 
-  // Timing terms that the shape table does not fix
-  int unsigned elem_gap;  // idle cycles between two elements of one collar
-  int unsigned start_latency;  // group start to the first access of its collars
-  int unsigned done_latency;  // last access to the group's end
-  int unsigned group_restart;  // group end to the next group start in the freed slot
-  int unsigned start_spacing;  // at most one group starts per cycle
-  int unsigned run_latency;  // command to the first group start, plus last group end to done
+  // Fixed steps of the schedule, counted from the start cycle of a run
+  int unsigned sum_cycles;  // widths summed and checked, start cycle to the first group start
+  int unsigned start_spacing;  // further starts in one window
+  int unsigned start_to_elem;  // start pulse at the scheduler to element 0 sent
+  int unsigned fetch_wait;  // fetch arbitration between slots, 0 to slots - 1
+  int unsigned credit_cycles;  // element taken at the collar to the next element there
+  int unsigned retire_cycles;  // last collar's done to the group's retirement
+  int unsigned restart_cycles;  // retirement to the next pending group's start
+  int unsigned end_cycles;  // last retirement to the end of the run
 
-  // Results of the last schedule
+  // Nominal collar latencies
+  int unsigned collar_start;  // element 0 at the collar to its first access
+  int unsigned elem_gap;  // idle cycles between two elements of one collar, normally 0
+  int unsigned drain_extra;  // last access to done, beyond the read latency
+
+  // Results of the last schedule, in cycles after the run's start cycle
   longint group_start[MAX_GROUPS];
-  longint group_end[MAX_GROUPS];
+  longint group_end[MAX_GROUPS];  // retirement
   bit group_skipped[MAX_GROUPS];
   int unsigned group_width[MAX_GROUPS];
+  longint run_end;
 
   function new(amb_cfg_t cfg);
+    int unsigned stages;
     this.cfg = cfg;
-    elem_gap = 3;
-    start_latency = 8;
-    done_latency = 16;
-    group_restart = 1;
-    start_spacing = 1;
-    run_latency = 8;
+    stages = int'(cfg.link_stages);
+    sum_cycles = (int'(cfg.num_collars) + 3) / 4 + 5;
+    start_spacing = 2;
+    start_to_elem = 5;
+    fetch_wait = 0;
+    credit_cycles = 2 * stages + 1;
+    retire_cycles = stages + 1;
+    restart_cycles = 3;
+    end_cycles = 2;
+    collar_start = 4;
+    elem_gap = 0;
+    drain_extra = 4;
+  endfunction
+
+  function int unsigned stages();
+    return int'(cfg.link_stages);
   endfunction
 
   function int unsigned collar_words(int unsigned c, amb_mode_e mode);
     return mode == MODE_RAW ? shape_raw_words(cfg.shape[c]) : int'(cfg.shape[c].words);
   endfunction
 
-  // Cycles from a collar's first access to its last, for a program without walking elements
-  function longint collar_cycles(int unsigned c, amb_march_prog prog, amb_mode_e mode,
-                                 amb_run_param_t param);
-    longint cycles;
+  // Accesses of one element at one collar; walking visits 2P addresses (or only the base)
+  function longint elem_accesses(int unsigned c, amb_march_prog prog, int unsigned e,
+                                 amb_mode_e mode, amb_run_param_t param);
     longint repeats;
+    longint per_word;
+    longint visits;
+    int unsigned count;
     repeats = param.hammer_count == 0 ? 1 : longint'(param.hammer_count);
-    cycles = 0;
-    for (int unsigned e = 0; e < prog.num_elems(); e++) begin
-      longint per_word;
-      if (e != 0) cycles += elem_gap;
-      if (prog.is_pause(e)) begin
-        cycles += longint'(param.pause_cycles);
-        continue;
-      end
-      per_word = 0;
-      for (int unsigned k = 0; k < prog.num_ops(e); k++) begin
-        amb_opkind_e kind = prog.elems[e].ops[k].kind;
-        per_word += (kind == OP_HAMMER_READ || kind == OP_HAMMER_WRITE) ? repeats : 1;
-      end
-      cycles += per_word * collar_words(c, mode);
+    per_word = 0;
+    for (int unsigned k = 0; k < prog.num_ops(e); k++) begin
+      amb_opkind_e kind = prog.elems[e].ops[k].kind;
+      per_word += (kind == OP_HAMMER_READ || kind == OP_HAMMER_WRITE) ? repeats : 1;
     end
-    return cycles;
+    count = collar_words(c, mode);
+    visits = count;
+    if (prog.elems[e].amode == AMODE_WALKING) begin
+      longint base = longint'(param.walk_base) < count ? longint'(param.walk_base) : 0;
+      int unsigned lines = 0;
+      while (base + (longint'(1) << lines) < count) lines++;
+      visits = lines == 0 ? 1 : 2 * lines;
+    end
+    return per_word * visits;
   endfunction
 
+  // Cycles from element 0 arriving at the collar to the collar's done
+  function longint collar_cycles(int unsigned c, amb_march_prog prog, amb_mode_e mode,
+                                 amb_run_param_t param);
+    longint now;
+    longint elem_first;
+    longint pause;
+    pause = param.pause_cycles == 0 ? 1 : longint'(param.pause_cycles);
+    now = collar_start;  // first access of element 0
+    elem_first = now;
+    for (int unsigned e = 0; e < prog.num_elems(); e++) begin
+      longint length;
+      if (e != 0) begin
+        longint next = now + elem_gap;
+        if (elem_first + credit_cycles > next) next = elem_first + credit_cycles;
+        now = next;
+        elem_first = now;
+      end
+      length = prog.is_pause(e) ? pause : elem_accesses(c, prog, e, mode, param);
+      now += length;
+    end
+    return now + longint'(cfg.shape[c].read_lat) + drain_extra;
+  endfunction
+
+  // Start cycle of a group to its retirement
   function longint group_cycles(int unsigned g, int unsigned collar_group[], amb_march_prog prog,
                                 amb_mode_e mode, amb_run_param_t param);
     longint longest = 0;
@@ -68,19 +115,21 @@ class amb_sched_model;
         if (cycles > longest) longest = cycles;
       end
     end
-    return start_latency + longest + done_latency;
+    return start_to_elem + fetch_wait + stages() + longest + retire_cycles;
   endfunction
 
-  // First-fit schedule of every enabled group; returns the run's cycle count
+  // First-fit schedule of every enabled group; returns the number of cycles the run is busy,
+  // from its start cycle to its end cycle, both included
   function longint schedule(bit enable[], int unsigned collar_group[], amb_march_prog progs[],
                             amb_mode_e modes[], int unsigned budget, amb_run_param_t param);
     bit pending[MAX_GROUPS];
     bit running[MAX_GROUPS];
-    longint now;
+    longint window;
     longint last_end;
     int unsigned used;
     int unsigned busy_slots;
     int unsigned groups;
+    bit any;
     groups = cfg.num_groups;
     for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
       group_width[g] = 0;
@@ -92,33 +141,38 @@ class amb_sched_model;
     end
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
       if (collar_group[c] < groups) group_width[collar_group[c]] += shape_io_w(cfg.shape[c]);
+    any = 1'b0;
     for (int unsigned g = 0; g < groups; g++) begin
       pending[g] = enable[g] && group_width[g] != 0;
       if (pending[g] && group_width[g] > budget) begin
         pending[g] = 1'b0;
         group_skipped[g] = 1'b1;
       end
+      if (pending[g]) any = 1'b1;
     end
-    now = run_latency;
-    last_end = now;
+    window = sum_cycles;
+    last_end = sum_cycles;
     used = 0;
     busy_slots = 0;
-    forever begin
+    while (any || busy_slots != 0) begin
       longint next_end;
       int unsigned finisher;
-      // Start every group that fits, lowest number first
+      // One start window: every group that fits, lowest number first, two cycles apart
       for (int unsigned g = 0; g < groups; g++) begin
         if (pending[g] && busy_slots < int'(cfg.num_slots) && used + group_width[g] <= budget) begin
           pending[g] = 1'b0;
           running[g] = 1'b1;
           used += group_width[g];
           busy_slots++;
-          group_start[g] = now;
-          group_end[g] = now + group_cycles(g, collar_group, progs[g], modes[g], param);
-          now += start_spacing;
+          group_start[g] = window;
+          group_end[g] = window + group_cycles(g, collar_group, progs[g], modes[g], param);
+          window += start_spacing;
         end
       end
+      any = 1'b0;
+      for (int unsigned g = 0; g < groups; g++) if (pending[g]) any = 1'b1;
       if (busy_slots == 0) break;
+      // Retire the group that ends first; a freed slot and width open the next window
       next_end = -1;
       finisher = 0;
       for (int unsigned g = 0; g < groups; g++) begin
@@ -130,13 +184,15 @@ class amb_sched_model;
       running[finisher] = 1'b0;
       used -= group_width[finisher];
       busy_slots--;
-      if (next_end + group_restart > now) now = next_end + group_restart;
+      if (next_end + restart_cycles > window) window = next_end + restart_cycles;
       if (next_end > last_end) last_end = next_end;
     end
-    return last_end + run_latency;
+    run_end = last_end + end_cycles;
+    return run_end + 1;
   endfunction
 
-  // Key-on: every collar in its default group, every group enabled with March C- in repaired mode
+  // Key-on: every collar in its default group, every group enabled with March C- in repaired
+  // mode, the build's reset budget
   function longint keyon_cycles();
     bit enable[];
     int unsigned collar_group[];
@@ -154,6 +210,8 @@ class amb_sched_model;
     end
     for (int unsigned c = 0; c < MAX_COLLARS; c++) collar_group[c] = cfg.shape[c].group;
     param = '0;
+    param.hammer_count = HAMMER_W'(16);
+    param.pause_cycles = PAUSE_W'(1024);
     return schedule(enable, collar_group, progs, modes, cfg.toggle_budget, param);
   endfunction
 
@@ -161,8 +219,9 @@ class amb_sched_model;
     for (int unsigned g = 0; g < int'(cfg.num_groups); g++) begin
       if (group_skipped[g]) $display("schedule: group %0d width %0d skipped", g, group_width[g]);
       else
-        $display("schedule: group %0d width %0d start %0d end %0d", g, group_width[g],
+        $display("schedule: group %0d width %0d start %0d retired %0d", g, group_width[g],
                  group_start[g], group_end[g]);
     end
+    $display("schedule: run ends %0d cycles after its start", run_end);
   endfunction
 endclass

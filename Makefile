@@ -1,5 +1,6 @@
 # Builds: 0 default, 1 minimum, 2 maximum shape, 3 spare sweep, 4 sixty-four collars
 BUILDS ?= 0 1 2 3 4
+BUILD ?= 0
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
@@ -18,6 +19,9 @@ test:
 
 mutants:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/mutants/run_mutants.sh
+
+synth:
+	BUILD=$(BUILD) BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) syn/synth.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,159 @@
+#!/usr/bin/env bash
+set -u -o pipefail
+cd "$(dirname "$0")/.."
+root=$(pwd)
+
+BUILD="${BUILD:-0}"
+BUILD_DIR="${BUILD_DIR:-build}"
+JOBS="${JOBS:-$(nproc)}"
+DESIGN_CONFIG="${DESIGN_CONFIG:-$root/syn/asap7/config.mk}"
+PATHS="${PATHS:-10}"
+
+work=$(realpath -m "$BUILD_DIR/synth/b$BUILD")
+results="$work/results/asap7/amb_top_b$BUILD/base"
+reports="$work/reports/asap7/amb_top_b$BUILD/base"
+mkdir -p "$work"
+
+# FILE LIST
+# Paths in a list are relative to the list, and -F includes another list.
+expand_list() {
+  local list=$1
+  local dir
+  local line
+  dir=$(dirname "$list")
+  while read -r line || [ -n "$line" ]; do
+    case "$line" in
+      '' | '#'* | '//'*) ;;
+      '-F '*) expand_list "$dir/${line#-F }" || return 1 ;;
+      -* | +*)
+        echo "unsupported line in $list: $line" >&2
+        return 1
+        ;;
+      *) realpath -e "$dir/$line" || return 1 ;;
+    esac
+  done <"$list"
+}
+
+if ! expand_list rtl/amb.f >"$work/amb_files.txt"; then
+  echo "FAIL synth build $BUILD: rtl/amb.f does not expand"
+  exit 1
+fi
+
+flow() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$DESIGN_CONFIG" WORK_HOME="$work" BUILD="$BUILD" \
+    NUM_CORES="$JOBS" "$@"
+}
+
+# SYNTHESIS
+if ! flow synth >"$work/flow.log" 2>&1; then
+  echo "FAIL synth build $BUILD (log: $work/flow.log)"
+  grep -E 'ERROR|[Ee]rror:|error:' "$work/flow.log" | head -n 20
+
+  # The flow's quiet log drops the front end's messages, so the failing step runs again in full.
+  if grep -q 'Design elaboration failed' "$work/flow.log"; then
+    flow YOSYS_FLAGS= synth >"$work/elaboration.log" 2>&1
+    grep -E -A2 ': (error|warning):' "$work/elaboration.log" | head -n 30
+  fi
+  exit 1
+fi
+
+# STATIC TIMING
+# Before placement every reset is one unbuffered net, so recovery and removal wait for layout, and
+# the few data pins that sit on a reset net are left out and counted.
+cat >"$work/timing.tcl" <<'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_2_yosys.v 1_synth.sdc
+set sta_recovery_removal_checks_enabled 0
+set work $::env(TIMING_DIR)
+set paths $::env(TIMING_PATHS)
+
+set reset_nets [dict create]
+foreach pin_name {RESETN SETN} {
+  foreach net [get_nets -of_objects [get_pins -hierarchical -filter "lib_pin_name == $pin_name"]] {
+    dict set reset_nets [get_full_name $net] $net
+  }
+}
+set reset_data_pins 0
+foreach net [dict values $reset_nets] {
+  foreach pin [get_pins -of_objects $net -filter "direction == input"] {
+    if {[lsearch -exact {RESETN SETN} [get_property $pin lib_pin_name]] < 0} {
+      incr reset_data_pins
+    }
+  }
+}
+set_false_path -through [dict values $reset_nets]
+puts "SECTION resets: [dict size $reset_nets] nets, $reset_data_pins data pins not timed"
+
+puts "SECTION setup WC by clock"
+report_checks -path_delay max -scenes WC -format slack_only
+puts "SECTION hold BC by clock"
+report_checks -path_delay min -scenes BC -format slack_only
+
+# Endpoints by unit, from the instance path
+set units {
+  sequencer {^u_hub\.u_scheduler\.(g_slot|u_store)}
+  scheduler {^u_hub\.u_scheduler\.}
+  fail_fifo {^u_hub\.u_fail_fifo\.}
+  access {^u_hub\.(u_tap|u_tap_bridge|u_regs)\.}
+  hub {^u_hub\.}
+  link {^g_collar\[[0-9]+\]\.u_link\.}
+  engine {\.u_collar\.u_engine\.}
+  port {\.u_collar\.u_port\.}
+  compare {\.u_collar\.(u_compare|u_fail_capture)\.}
+  collar {\.u_collar\.}
+}
+set members [dict create]
+foreach cell [all_registers] {
+  set name [get_full_name $cell]
+  set unit other
+  foreach {candidate pattern} $units {
+    if {[regexp $pattern $name]} {
+      set unit $candidate
+      break
+    }
+  }
+  dict lappend members $unit $cell
+}
+dict for {unit cells} $members {
+  group_path -name $unit -to $cells
+}
+group_path -name outputs -to [all_outputs]
+
+puts "SECTION setup WC by unit"
+report_checks -path_delay max -scenes WC -format slack_only
+report_checks -path_delay max -scenes WC -group_path_count $paths -endpoint_path_count 1 \
+  -fields {fanout} -digits 0 > $work/setup_paths.rpt
+report_checks -path_delay max -scenes WC -group_path_count 1000 -format end -digits 0 \
+  > $work/setup_end.rpt
+report_checks -path_delay min -scenes BC -group_path_count $paths -digits 0 > $work/hold_paths.rpt
+puts "SECTION end"
+EOF
+
+if ! TIMING_DIR="$work" TIMING_PATHS="$PATHS" flow run RUN_SCRIPT="$work/timing.tcl" \
+  RUN_LOG_NAME_STEM=timing >"$work/timing.log" 2>&1; then
+  echo "FAIL timing build $BUILD (log: $work/timing.log)"
+  grep -E 'ERROR|[Ee]rror' "$work/timing.log" | head -n 20
+  exit 1
+fi
+
+# SUMMARY
+status=0
+for section in 'SECTION resets' 'SECTION setup WC by clock' 'SECTION hold BC by clock' \
+  'SECTION setup WC by unit' 'SECTION end'; do
+  if ! grep -q "^$section" "$work/timing.log"; then
+    echo "FAIL timing build $BUILD: '$section' missing (log: $work/timing.log)"
+    status=1
+  fi
+done
+cells=$(awk '/ cells$/ {print $1; exit}' "$reports/synth_stat.txt")
+area=$(awk '/Chip area/ {print $NF; exit}' "$reports/synth_stat.txt")
+if [ -z "$cells" ] || [ -z "$area" ]; then
+  echo "FAIL synth build $BUILD: cell count or area missing from $reports/synth_stat.txt"
+  status=1
+fi
+echo "build $BUILD: $cells cells, area $area um^2"
+sed -n '/^SECTION resets/,/^SECTION end/p' "$work/timing.log" |
+  grep -v -e '^SECTION end' -e '^-*$' -e '^Group' -e '^$'
+echo "netlist $results/1_2_yosys.v"
+echo "paths $work/setup_paths.rpt"
+exit "$status"

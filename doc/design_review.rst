@@ -95,8 +95,8 @@ the known issues list (``dv/known_issues.txt``) until it does.
      - Four states per cycle, and a queue sized from the worst shortfall over any window, which the
        reference model computes per shape.
      - ``amb_engine_tb`` (LFSR up and down, one-operation elements, on the unit bench's shapes and
-       a width-15 raw space, no bubble). The shortfall over every depth was computed once outside
-       the test suite, and per-shape sizing by the model is still open (known issues).
+       a width-15 raw space, no bubble) and ``march_model_check`` (the model's worst window
+       shortfall for every width, at most 4 against a 16-entry queue).
    * - DR-10
      - A TAP poll that captured ready low had to scan again, which started a new access. A read of
        the FIFO's last word popped it, so the rescan tore entry k and lost entry k+1, and an APB read

@@ -193,10 +193,10 @@ Not run yet
 
 * Online test, redundancy analysis, repair chain and fuses: their invariants, targets and design
   review tests are planned, and the known issues list each one.
-* The LFSR prefetch queue is checked on the shapes of ``amb_engine_tb`` only. The worst window
-  shortfall over every depth from 64 to 65,568 (4 addresses, against a 16-entry queue) was computed
-  once by a script that is not part of the repository, and the reference model does not compute it
-  per shape.
+* The LFSR prefetch queue runs in ``amb_engine_tb`` on that bench's shapes. The worst window
+  shortfall is computed by the reference model for the smallest depth of every width (the worst
+  case of the width) in ``march_model_check``, which finds at most 4 addresses against the
+  16-entry queue, but not by simulating the RTL on every depth.
 * The scheduler's and the collar engine's own timing figures for the key-on length are nominal in
   the model, within the 2% tolerance.
 * Coverage and cover points, formal proofs, the gate-level run from X, and ``make pnr``.

@@ -103,7 +103,6 @@ run_units() {
   wait
 }
 run_units &
-units_pid=$!
 
 for b in $builds; do
   build_one "$b"
@@ -195,8 +194,8 @@ for t in "${tests[@]}"; do
   # shellcheck disable=SC2086
   run_one $t &
 done
+# The plain wait also collects the unit testbenches started above.
 wait
-wait "$units_pid"
 
 # REPORT
 passed=0

@@ -1,0 +1,91 @@
+# Algedi-MBIST
+
+Algedi-MBIST is a memory built-in self-test subsystem for up to 64 embedded SRAM instances, written in
+SystemVerilog. One hub carries the IEEE 1149.1 TAP, an APB4 slave with an interrupt, the scheduler,
+the microcoded March sequencers and the failure FIFO. One collar per SRAM sits between the functional
+logic and the macro and runs the test at one access per cycle over its own address range.
+
+```
+   TAP (tck)      APB4      irq   keyon_req/done/pass   fuse port (not built)
+      |             |        ^          |
+  +---v-------------v--------+----------v------------------------------------+
+  | amb_hub  tap -> bridge -> apb_regs/status -> scheduler -> march_seq xS    |
+  |          fail_fifo <- round-robin tree <-----------+           |          |
+  +------------------^---------------------------------|-----------|----------+
+                     | fail records      amb_link      | cmd       ^ rsp
+  +------------------|---------------------------------v-----------|----------+
+  | amb_collar x N   capture <- compare <- port <- engine (addr_gen, data_gen)|
+  |                  func_req/func_rsp <-> port <-> main macro, spare-row macro|
+  +--------------------------------------------------------------------------+
+```
+
+## Features
+
+- TAP with IDCODE, BYPASS, a register access data register (start bit, polling, reject while busy,
+  lost on a reset of either domain) and a status register; four-phase TCK-to-core handshake.
+- APB4 slave with wait states, PSTRB and PSLVERR, shadowed configuration latched by each command,
+  write-one-to-clear status and a level interrupt. The TAP and the APB share one register file.
+- Scheduler with a shape table, eight groups, first-fit start under a toggle budget, per-group
+  timeout that ignores diagnostic stalls, abort, and the key-on test (strap or command).
+- March sequencer slots with a per-collar element index, so shallow collars never wait for deep ones.
+  Built-in March C- (10N), March C+ (14N) and checkerboard, and a 64-entry loadable store.
+- Operations: read-and-compare, write, inverse write, hammer read and write, pause.
+- Address orders: binary, Gray, complement, LFSR (one primitive polynomial per width 6 to 17,
+  four states per cycle), walking; up, down, row-fast and column-fast; raw space with spare rows.
+- Backgrounds: solid, physical checkerboard, row and column stripes, 55/AA pairs, per-operation
+  polarity.
+- Collar: functional and test muxing, SP and 1R1W, read latency 1 or 2, byte enables, row scramble,
+  pipelined compare up to 148 bits, one record per failing read operation (one per hammer), local
+  fail queue.
+- Failure FIFO of 64 records, non-destructive head read from either master and explicit POP.
+  Production mode drops and counts on overflow; diagnostic mode stalls at an address boundary and
+  resumes by rerunning the program at speed with capture suppressed up to the stop point.
+
+Not built yet: redundancy analysis, repair steering with loaded repair (the steering and word CAM
+stages are in the functional path and pass through), the repair chain and fuse controller (the hub
+reports a blank fuse array right after reset), and the online transparent test. Their rules are in
+`doc/interface.rst`, and `dv/known_issues.txt` lists them.
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL and file lists (`rtl/amb.f` is the whole design) |
+| `rtl/pkg/amb_pkg.sv` | configuration struct, builds, link and port types, register map |
+| `dv/` | testbench, reference model, memory and fuse models, unit testbenches, test lists |
+| `doc/` | interface specification, architecture, design review, verification plan |
+| `sw/amb_regs.h` | C register header |
+| `syn/` | lint, elaboration and synthesis scripts, ASAP7 flow configuration |
+
+Builds are selected by the `BUILD` parameter of `amb_top`: 0 default (16 collars), 1 minimum (one
+64x8 collar), 2 maximum shape (65536x144, four spare rows and columns), 3 spare sweep, 4 64 collars.
+
+## Running
+
+The test command is `.ci/run`. It runs `make lint` (Verilator `-Wall` and slang on every build),
+`make elab` (Yosys: no latch, loop, undriven or multiply driven net), `make test` (unit testbenches
+and top-level tests from `dv/tests/cases/*.list`) and `make mutants`, and ends with
+`N passed, N failed`. Tests listed in `dv/known_issues.txt` run and report but do not fail it.
+
+Needed on the machine: Verilator 5.052, slang, Yosys with `read_slang`, OpenOCD, GCC, Python 3.
+`.ci/run` installs the Debian packages among them when they are missing.
+
+## Measured results
+
+Figures below come from the named make target on an 8-core machine.
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| Tests (unit benches and top-level lists) | 66 passed, 0 failed | all pass | `make test` |
+| Lint, Verilator `-Wall` and slang | builds 0 to 4 clean | clean | `make lint` |
+| Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 4 | clean | `make elab` |
+| Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
+| Operation rate | one access per cycle inside every element, every collar | one per cycle | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
+| Element turnaround | 0 idle cycles on every collar of the key-on; at most 4 after a width-15 LFSR element | at most 6 | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
+| Setup slack at 450 MHz, slow corner, synthesized netlist | +715 ps (build 0, 261,290 cells), +799 ps (build 1) | no negative slack | `make synth BUILD=0` and `BUILD=1`, with the failure FIFO built from flops (see below) |
+
+The synthesis figures are from the netlist before placement, with ideal clocks. `make synth` with
+the committed configuration stops, because the RAM wrapper has no platform macro for the failure
+FIFO yet, so these runs raised the flow's memory limit in a local copy of the configuration.
+Redundancy, intrusion and fuse-load figures do not exist yet, because those units are not built.
+`make pnr`, `make formal` and `make coverage` are not set up. `dv/known_issues.txt` has the list.

@@ -113,7 +113,7 @@ the known issues list (``dv/known_issues.txt``) until it does.
      - The slot keeps an element index per collar and sends each collar its next element as soon as
        it has room. One fetch serves every collar that needs the element, and the group joins at the
        end.
-     - ``march_keyon_throughput``
+     - ``march_keyon_throughput``, ``sched_dr11``
    * - DR-12
      - A fault table of row and column counters cannot tell map P, cells (10,3) and (20,5), from map
        Q, cells (10,5) and (20,3), on a collar with one spare row and one spare IO, so any allocation

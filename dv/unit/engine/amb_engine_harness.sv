@@ -1060,6 +1060,10 @@ module amb_engine_harness
         run_program("walking last word", prog, 1'b0, 1'b0, 2, 1, 4, 1);
         walk_base = RawWords + 5;
         run_program("walking out of range", prog, 1'b1, 1'b0, 2, 1, 4, 1);
+        walk_base = RawWords;
+        run_program("walking base at the raw depth", prog, 1'b1, 1'b0, 2, 1, 4, 1);
+        walk_base = Words;
+        run_program("walking base at the depth", prog, 1'b0, 1'b0, 2, 1, 4, 1);
         walk_base = 0;
 
         // Resets in mid-run, each followed by a start in the first cycle after it

@@ -473,6 +473,14 @@ module amb_engine_harness
     errors++;
   endfunction
 
+  // An engine out of reset issues nothing until it is started
+  bit started_since_reset;
+  always @(posedge clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) started_since_reset <= 1'b0;
+    else if (start) started_since_reset <= 1'b1;
+    else if (test_valid && !started_since_reset) report("access after reset before any start");
+  end
+
   always @(posedge clk) begin
     if (checking && rerun) begin
       if (pointer < expected.size() && (expected[pointer].op != 0 || expected[pointer].rep != 0))

@@ -230,6 +230,7 @@ module tb_amb_fail_fifo;
     longint unsigned gaps_before;
     longint unsigned drops_before;
     int unsigned count_at_clear;
+    longint unsigned events_at_clear;
 
     void'($urandom(SEED));
     fail_valid = '0;
@@ -250,11 +251,13 @@ module tb_amb_fail_fifo;
       last_seq[c] = 0;
       wait_cycles[c] = 0;
     end
+    overflow_events = 0;
     rst_n = 1'b0;
     settle(5);
     rst_n = 1'b1;
     settle(5);
     if (fifo_head_valid || fifo_count != 0 || fifo_overflow != 0) error("not empty after reset");
+    if (overflow_events != 0) error("overflow event after reset with no record dropped");
 
     // One record per cycle and round-robin order with every source always ready
     $display("phase: saturation, pop every cycle");
@@ -347,6 +350,7 @@ module tb_amb_fail_fifo;
     settle(5);
     @(negedge clk);
     count_at_clear = int'(fifo_count);
+    events_at_clear = overflow_events;
     clear_now = 1'b1;
     @(negedge clk);
     clear_now  = 1'b0;
@@ -360,6 +364,7 @@ module tb_amb_fail_fifo;
             fifo_overflow
             ));
     drain();
+    if (overflow_events != events_at_clear) error("overflow event on a clear that dropped nothing");
     if (gap_total - gaps_before != longint'(count_at_clear))
       error($sformatf(
             "clear discarded %0d records, FIFO held %0d", gap_total - gaps_before, count_at_clear));

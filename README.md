@@ -82,7 +82,7 @@ Figures below come from the named make target on an 8-core machine.
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
 | Operation rate | one access per cycle inside every element, every collar | one per cycle | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
 | Element turnaround | 0 idle cycles on every collar of the key-on; at most 4 after a width-15 LFSR element | at most 6 | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
-| Mutants (21 of 30 drawn, seven units) | 19 killed, 2 waived as equivalent (argued, not proved) | every mutant killed or at most two waived | `make mutants` |
+| Mutants (21 of 30 drawn, seven units) | 19 killed (17 in one full run, 2 in reruns of their rows after new checks), 2 waived as equivalent (argued, not proved) | every mutant killed or at most two waived | `make mutants` |
 | Setup slack at 450 MHz, slow corner, synthesized netlist | +715 ps (build 0, 261,290 cells), +799 ps (build 1) | no negative slack | `make synth BUILD=0` and `BUILD=1`, with the failure FIFO built from flops (see below) |
 
 The synthesis figures are from the netlist before placement, with ideal clocks. `make synth` with

@@ -425,6 +425,35 @@ module tb_access
     penable = 1'b0;
   endtask
 
+  // The setup phase starts just after the TAP raises its request, so both reach the register
+  // file in the same cycle.
+  task automatic apb_at_tap_request(input logic write, input logic [15:0] addr,
+                                    input logic [31:0] wdata, output logic [31:0] rdata,
+                                    output logic error);
+    @(posedge tap_req);
+    #1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    if (write) begin
+      pwdata = wdata;
+      pstrb = 4'hF;
+    end
+    @(negedge clk);
+    penable = 1'b1;
+    last_waits = 0;
+    while (!pready) begin
+      @(negedge clk);
+      last_waits++;
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic apb_write(input logic [15:0] addr, input logic [31:0] data,
                            input logic expect_error = 1'b0, input logic [3:0] strobe = 4'hF);
     logic [31:0] rdata;
@@ -1334,23 +1363,7 @@ module tb_access
         tap_scan(1'b1, 1'b1, REG_CMD, 32'(CMD_RUN), value);
         tap_idle(4);
       end
-      begin
-        @(posedge tap_req);
-        #1;
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = REG_CMD;
-        pwdata = 32'(CMD_RUN);
-        pstrb = 4'hF;
-        @(negedge clk);
-        penable = 1'b1;
-        while (!pready) @(negedge clk);
-        error = pslverr;
-        @(negedge clk);
-        psel = 1'b0;
-        penable = 1'b0;
-      end
+      apb_at_tap_request(1'b1, REG_CMD, 32'(CMD_RUN), data, error);
     join
     check(error, "APB command in the TAP's cycle is rejected");
     polls = 0;
@@ -1372,23 +1385,7 @@ module tb_access
         tap_scan(1'b1, 1'b1, REG_CMD, 32'(CMD_FIFO_CLEAR), value);
         tap_idle(4);
       end
-      begin
-        @(posedge tap_req);
-        #1;
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b1;
-        paddr = REG_CMD;
-        pwdata = 32'(CMD_FIFO_CLEAR);
-        pstrb = 4'hF;
-        @(negedge clk);
-        penable = 1'b1;
-        while (!pready) @(negedge clk);
-        error = pslverr;
-        @(negedge clk);
-        psel = 1'b0;
-        penable = 1'b0;
-      end
+      apb_at_tap_request(1'b1, REG_CMD, 32'(CMD_FIFO_CLEAR), data, error);
     join
     check(error, "APB FIFO_CLEAR in the TAP's cycle is rejected");
     tap_poll(value);
@@ -1403,26 +1400,7 @@ module tb_access
         tap_scan(1'b1, 1'b0, REG_ID, '0, value);
         tap_idle(4);
       end
-      begin
-        @(posedge tap_req);
-        #1;
-        psel = 1'b1;
-        penable = 1'b0;
-        pwrite = 1'b0;
-        paddr = REG_BUILD_INFO;
-        @(negedge clk);
-        penable = 1'b1;
-        last_waits = 0;
-        while (!pready) begin
-          @(negedge clk);
-          last_waits++;
-        end
-        data  = prdata;
-        error = pslverr;
-        @(negedge clk);
-        psel = 1'b0;
-        penable = 1'b0;
-      end
+      apb_at_tap_request(1'b0, REG_BUILD_INFO, '0, data, error);
     join
     check(!error && last_waits > 1, $sformatf("APB read waits behind the TAP, %0d", last_waits));
     check_value(

@@ -446,10 +446,10 @@ package amb_pkg;
     amb_elem_t elem;
     amb_run_param_t param;
     amb_online_ctl_t online;
-    logic chain_shift;
+    logic chain_shift;  // one chain bit arrives on chain_in
     logic chain_in;
-    logic chain_capture;
-    logic chain_apply;
+    logic chain_capture;  // segment from the repairable analysis result, else the active state
+    logic chain_apply;  // segment into the active repair state
     logic reg_rd_valid;
     logic [5:0] reg_rd_addr;
   } amb_cmd_t;
@@ -479,8 +479,81 @@ package amb_pkg;
     logic online_pass;  // pulse: one full online pass ended with a matching signature
     logic fail_drop;  // pulse: production mode dropped a record at the full local queue
     logic rerun;  // pulse: diagnostic resume, resend the program from element 0
+    logic chain_out_valid;  // one chain bit leaves the collar's segment
     logic chain_out;
+    logic repair_needed;  // level: the last raw run's analysis allocated at least one spare
+    logic not_repairable;  // level: the last raw run's analysis found the faults not repairable
   } amb_rsp_t;
+
+  // REPAIR STATE
+  // Spare row k stands in for main physical row row[k]. The valid column entries, packed from
+  // entry 0 in ascending IO order, list the IOs taken out of the data path (replaced main IOs and
+  // skipped spare IOs); data bit i uses the i-th IO that is not listed. CAM entry k holds logical
+  // word address word[k].
+  localparam int unsigned IO_IDX_W = 8;
+
+  typedef struct packed {
+    logic [MAX_SPARE_ROWS-1:0] row_valid;
+    logic [MAX_SPARE_ROWS-1:0][MAX_ROW_W-1:0] row;
+    logic [MAX_SPARE_COLS-1:0] col_valid;
+    logic [MAX_SPARE_COLS-1:0][IO_IDX_W-1:0] col;
+    logic [MAX_SPARE_WORDS-1:0] word_valid;
+    logic [MAX_SPARE_WORDS-1:0][MAX_WORD_ADDR_W-1:0] word;
+  } amb_repair_t;
+
+  // Chain segment of one collar: entries rows 0..R-1, columns 0..C-1, words 0..S-1, each sent as
+  // its valid bit and then its value from bit 0 up.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned shape_row_idx_w(input amb_shape_t s);
+    return clog2u(shape_rows(s));
+  endfunction
+
+  function automatic int unsigned shape_io_idx_w(input amb_shape_t s);
+    return clog2u(shape_io_w(s));
+  endfunction
+
+  function automatic int unsigned shape_seg_w(input amb_shape_t s);
+    return int'(s.spare_rows) * (1 + shape_row_idx_w(s)) +
+        int'(s.spare_cols) * (1 + shape_io_idx_w(s)) +
+        int'(s.spare_words) * (1 + shape_addr_w(s));
+  endfunction
+
+  function automatic int unsigned shape_entries(input amb_shape_t s);
+    return int'(s.spare_rows) + int'(s.spare_cols) + int'(s.spare_words);
+  endfunction
+
+  function automatic int unsigned cfg_chain_w(input amb_cfg_t c);
+    int unsigned w = 0;
+    for (int i = 0; i < int'(c.num_collars); i++) w += shape_seg_w(c.shape[i]);
+    return w;
+  endfunction
+
+  function automatic int unsigned cfg_entries(input amb_cfg_t c);
+    int unsigned e = 0;
+    for (int i = 0; i < int'(c.num_collars); i++) e += shape_entries(c.shape[i]);
+    return e;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // FUSE IMAGE
+  // Word 0 header {magic, record count}, then the records, then a CRC-32 over words 0 to n.
+  localparam int unsigned FUSE_WORDS = 1024;
+  localparam int unsigned FUSE_ADDR_W = 10;
+  localparam logic [15:0] FUSE_MAGIC = 16'h4D42;
+  localparam int unsigned FUSE_REC_ENTRY = 16;  // [25:16] chain entry index
+  localparam int unsigned FUSE_ENTRY_W = 10;
+  localparam int unsigned FUSE_REC_VALUE_W = 16;  // [15:0] entry value
+
+  typedef enum logic [3:0] {
+    FUSE_ERR_NONE      = 4'd0,
+    FUSE_ERR_CRC       = 4'd1,
+    FUSE_ERR_HEADER    = 4'd2,   // nonzero header without the magic
+    FUSE_ERR_COUNT     = 4'd3,   // more records than the build has entries or the array holds
+    FUSE_ERR_ORDER     = 4'd4,   // entry index not above the previous record's
+    FUSE_ERR_RECORD    = 4'd5,   // entry index past the chain, value too wide or reserved bits set
+    FUSE_ERR_NOT_BLANK = 4'd6,   // programming found a word of the image area already set
+    FUSE_ERR_VERIFY    = 4'd7    // programming read back a word that differs
+  } amb_fuse_err_e;
 
   // COLLAR TEST PATH
   // The engine issues at most one test access per cycle. Addresses are logical: the collar port
@@ -604,6 +677,8 @@ package amb_pkg;
   localparam logic [15:0] REG_ONLINE_MASK_LO = 16'h0D04;
   localparam logic [15:0] REG_ONLINE_MASK_HI = 16'h0D08;
   localparam logic [15:0] REG_ONLINE_STATUS = 16'h0D0C;
+  localparam logic [15:0] REG_FUSE_STATUS = 16'h0E00;
+  localparam logic [15:0] REG_FUSE_CYCLES = 16'h0E04;
   localparam logic [15:0] REG_COLLAR_WINDOW = 16'h4000;  // + 0x100 c + 4 r, wait states
 
   // Bits of STATUS

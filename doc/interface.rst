@@ -10,9 +10,7 @@ macro on the other side.
 
 This document states what is seen at those ports and through the registers. It is written so that
 a reference model and its tests can be built from it alone. Where this document and the RTL
-disagree, the RTL is changed. Features that are specified here but not built yet are collected in
-`Features not built yet`_, and every other section notes where a field exists whose behaviour comes
-later.
+disagree, the RTL is changed.
 
 Conventions used throughout:
 
@@ -62,7 +60,7 @@ Port                Dir    Width  Description
 ``pready``          out    1      Low in reset and for wait states (see `APB slave`_).
 ``pslverr``         out    1      Error response, valid with ``pready``.
 ``irq``             out    1      Level interrupt, registered (see `Interrupt`_).
-``fuse_req_valid``  out    1      Fuse request valid. Held low in this release.
+``fuse_req_valid``  out    1      Fuse request valid.
 ``fuse_req_ready``  in     1      Fuse array accepts the request.
 ``fuse_req_write``  out    1      1 programs a word, 0 reads it.
 ``fuse_req_addr``   out    10     Fuse word address (1,024 words of 32 bits).
@@ -176,9 +174,10 @@ after a core reset alone:
 * The TAP controller, its IR and any scan in progress are not affected. A TAP register access that
   was outstanding is answered as lost (see `Register access protocol`_). The STATUS data register
   shows bit 31 low.
-* After the core leaves reset the fuse load runs and ends (in this release it reports blank after
-  a few cycles), and the key-on strap is sampled (see `Key-on test`_). Functional ``ready`` rises no later
-  than 16 cycles after the core leaves reset when ``keyon_req`` is low.
+* After the core leaves reset the fuse load runs (see `Power-up load`_), and the key-on strap is
+  sampled (see `Key-on test`_). When ``keyon_req`` is low, functional ``ready`` rises when the load
+  ends. With a blank fuse array answering reads with a latency of 4 cycles, that is no later than 16
+  cycles after the core leaves reset.
 
 ``trst_n`` resets the TAP domain: the TAP controller goes to Test-Logic-Reset, the IR loads
 IDCODE, and the TAP half of the bridge is cleared. While ``trst_n`` is low the TAP ignores TMS and
@@ -308,7 +307,7 @@ Offset                         Name                Access  Reset                
 0x140 + 4g                     GROUP_STATUS        RO      0 / width                       [2:0] group state, [31:16] group width
 0x160 + 4g                     GROUP_CYCLES        RO      0                               cycles of the group's last run
 0x200 + 4c                     COLLAR_GROUP        RWS     default group                   [2:0] group of the collar
-0x300 + 4c                     COLLAR_STATUS       RO      0                               [0] done, [1] fail, last run
+0x300 + 4c                     COLLAR_STATUS       RO      0                               [0] done, [1] fail, last run, [2] repair needed, [3] not repairable
 0x400 + 8c                     SHAPE0              RO      shape                           [16:0] words, [31:24] data bits
 0x404 + 8c                     SHAPE1              RO      shape                           [0] port, [4:1] mux, [6:5] latency, [9:7] R, [12:10] C, [16:13] spare words, [18:17] BIRA, [21:19] default group
 0x800                          FIFO_STATUS         RO      0x100                           [7:0] count, [8] empty, [9] full
@@ -321,7 +320,8 @@ Offset                         Name                Access  Reset                
 0xA00 + 8e                     PROG_DESC_LO        RW      0                               operations 7 to 0, see `Element descriptor`_
 0xA04 + 8e                     PROG_DESC_HI        RW      0                               order, mode, background, operation count
 0xC00 + 4k                     PROG_TABLE          RW      0                               k = 0 to 3: [5:0] first entry, [12:8] element count minus one
-0xD00 to 0xD0C                 ONLINE_*            RO      0                               reserved until online test is built, writes answered with ``pslverr``
+0xD00 to 0xD0C                 ONLINE_*            see     see text                        see `Online transparent test`_
+0xE00 to 0xE04                 FUSE_*              RO      0                               see `Repair steering, chain and fuses`_
 0x4000 + 0x100c + 4r           collar window       RO      0                               r = 0 to 63, see `Collar window`_
 =============================  ==================  ======  ==============================  ===================================================
 
@@ -352,9 +352,9 @@ Bit  Name                Meaning
 3    KEYON_ACTIVE        A key-on test is running (from its start to its end).
 4    KEYON_DONE          A key-on test has ended since reset (same as the ``keyon_done`` pin).
 5    KEYON_PASS          Result of the last key-on test (same as the ``keyon_pass`` pin).
-6    ONLINE_ACTIVE       Online test enabled. Always 0 in this release.
-9:8  FUSE_STATE          0 loading, 1 applied, 2 blank, 3 corrupt. In this release 0 for a few cycles after reset, then 2.
-10   FUSE_BUSY           Fuse load or programming in progress. In this release high only while FUSE_STATE is 0.
+6    ONLINE_ACTIVE       Online test enabled, from ONLINE_START until every collar has released after ONLINE_STOP.
+9:8  FUSE_STATE          0 loading, 1 applied, 2 blank, 3 corrupt.
+10   FUSE_BUSY           A fuse load, a programming or a repair apply in progress.
 ===  ==================  ===============================================================
 
 A run passes when every group enabled in it ends in PASS or, having no collars, in IDLE. A run with
@@ -370,8 +370,8 @@ Bit  Name            Set by
 0    DONE            The end of every RUN and key-on test, aborted ones included.
 1    FAIL            The end of every RUN and key-on test that did not pass.
 2    TIMEOUT         Every group timeout.
-3    ONLINE_ERR      An online test error (not built, never set).
-4    FUSE_ERR        A fuse load that ends corrupt or a failed programming (not built, never set).
+3    ONLINE_ERR      The first online test error of each collar.
+4    FUSE_ERR        A fuse load that ends corrupt, and a failed programming.
 5    OVERFLOW        Every dropped fail record.
 ===  ==============  ===============================================================
 
@@ -385,15 +385,27 @@ Collar window
 Collar ``c``'s window word ``r`` is read at ``0x4000 + 0x100 x c + 4 x r`` with wait states for the
 round trip over the link. The counters are cleared when the collar starts a program.
 
-===  ============  =============================================================================
-r    Name          Meaning
-===  ============  =============================================================================
-0    STATE         [0] busy, [1] done, [2] fail, [3] stalled, [5:4] mode (0 functional, 1 raw, 2 repaired, 3 online)
-1    FAIL_COUNT    Failing compared read operations since start (hammer reads count once).
-2    DROP_COUNT    Records dropped at the collar's local queue since start.
-3    OP_COUNT      Accesses issued since start, diagnostic reruns included.
-4    ELEM_COUNT    Elements finished with capture enabled since start.
-===  ============  =============================================================================
+====  ==============  =============================================================================
+r     Name            Meaning
+====  ==============  =============================================================================
+0     STATE           [0] busy, [1] done, [2] fail, [3] stalled, [5:4] mode (0 functional, 1 raw, 2 repaired, 3 online)
+1     FAIL_COUNT      Failing compared read operations since start (hammer reads count once).
+2     DROP_COUNT      Records dropped at the collar's local queue since start.
+3     OP_COUNT        Accesses issued since start, diagnostic reruns included.
+4     ELEM_COUNT      Elements finished with capture enabled since start.
+5     REPAIR_RESULT   [0] result valid, [1] repairable, [2] table overflow, [6:4] spare rows used, [10:8] column entries used, [15:12] words used.
+6     REPAIR_ACTIVE   Valid bits of the active state: [3:0] rows, [7:4] column entries, [15:8] words.
+8+k   RESULT_ROW      k = 0 to 3: [31] valid, [15:0] main physical row of analysis result row entry k.
+12+k  RESULT_COL      k = 0 to 3: [31] valid, [7:0] IO of analysis result column entry k.
+16+k  RESULT_WORD     k = 0 to 7: [31] valid, [15:0] logical word of analysis result word entry k.
+24+k  ACTIVE_ROW      k = 0 to 3: active row entry k, as RESULT_ROW.
+28+k  ACTIVE_COL      k = 0 to 3: active column entry k, as RESULT_COL.
+32+k  ACTIVE_WORD     k = 0 to 7: active word entry k, as RESULT_WORD.
+40    ONLINE_STATE    [0] busy, [1] error, [31:16] completed passes since ONLINE_START, saturating.
+41    ONLINE_ERROR    [31] valid, [16:0] address of the first online error (``depth`` for a signature mismatch).
+42    ONLINE_EXP      Expected signature of the last completed pass.
+43    ONLINE_OBS      Observed signature of the last completed pass.
+====  ==============  =============================================================================
 
 Other words read 0. A window of a collar that the build does not have reads 0 without wait states.
 Writes to the window are answered with ``pslverr``.
@@ -411,11 +423,11 @@ Code  Command         Effect
 2     ABORT           Stop everything running. Accepted always, and with no effect when idle.
 3     KEYON           Start a key-on test (see `Key-on test`_).
 4     FIFO_CLEAR      Drop every FIFO entry and clear FIFO_OVERFLOW.
-5     REPAIR_APPLY    Not built: rejected.
-6     FUSE_PROGRAM    Not built: rejected.
-7     FUSE_LOAD       Not built: rejected.
-8     ONLINE_START    Not built: rejected.
-9     ONLINE_STOP     Not built: rejected.
+5     REPAIR_APPLY    Apply every repairable analysis result (see `Registers and commands`_ of the fuses).
+6     FUSE_PROGRAM    Program the fuse image from the chain (see `Programming`_).
+7     FUSE_LOAD       Load the fuse image again (see `Power-up load`_).
+8     ONLINE_START    Start the online test (see `Online transparent test`_).
+9     ONLINE_STOP     Stop the online test.
 10+   undefined       Answered with ``pslverr``, sets ERR_ILLEGAL_WRITE.
 ====  ==============  =======================================================================
 
@@ -432,8 +444,8 @@ ERR_STATUS (W1C, sticky):
 ===  =====================  ======================================================================
 Bit  Name                   Set by
 ===  =====================  ======================================================================
-0    APB_CMD_REJECTED       An APB command rejected (busy, not built, or lost to a TAP command).
-1    TAP_CMD_REJECTED       A TAP command rejected (busy or not built).
+0    APB_CMD_REJECTED       An APB command rejected (busy, or lost to a TAP command).
+1    TAP_CMD_REJECTED       A TAP command rejected (busy).
 2    OVER_BUDGET            A group skipped because it is wider than the whole toggle budget.
 3    ILLEGAL_WRITE          Every other write answered with an error, from either master.
 ===  =====================  ======================================================================
@@ -938,90 +950,267 @@ Two groups wanting the same slot or budget                      Lowest-numbered 
 Timeout and normal end of a group in one cycle                  Normal end wins (PASS or FAIL).
 ABORT and normal end of a run in one cycle                      Normal end wins, the ABORT finds the block idle.
 ABORT during a diagnostic stall                                 Collar ends without a rerun, its queued records still reach the FIFO.
-Functional access and online test on one collar                 See `Online transparent test`_ (not built).
+Functional access and online test on one collar                 See `Online transparent test`_.
 ==============================================================  ===========================================================
 
-Features not built yet
-----------------------
+Redundancy analysis
+-------------------
 
-The rules below specify later work. The fields, codes and registers that reach them exist now, and
-their current behaviour is stated with each item.
+Each collar with spares analyses the fails of its raw-mode runs. A collar's scheme is fixed by the
+build (SHAPE1 BIRA field): ESP or RM for collars with spare rows or columns, WORD for collars with
+spare words, NONE for collars without spares. Repaired-mode runs are not analysed and leave the last
+result alone.
+
+Fault table
+~~~~~~~~~~~
+
+The analysis sees every failing compared read of a raw-mode run with capture enabled, one per
+cycle, whether or not its fail record reaches the FIFO. Reads suppressed by a diagnostic rerun are
+not seen again. A read is placed by its physical row (see `Macro ports`_; spare row ``k`` is row
+``depth / mux + k`` of the raw space) and its failing IO vector over ``W + C`` IOs.
+
+* The table keeps, for each tracked main row, its physical row and the OR of its failing IO vectors,
+  a fail count per row, and a count of distinct faulty main rows per IO. Each spare row has its own
+  entry for its failing IO vector, which is always kept.
+* Must-repair is counted over main rows and main IOs during the run. A main row with more faulty
+  main IOs than ``C`` reserves a spare row, and a main IO with more faulty main rows than ``R``
+  reserves a spare column. A reservation counts a spare and names the line, but does not bind a
+  spare. Later fails on a reserved line are not stored.
+* A fault of a main row in a spare IO stays an ordinary cell fault. It does not mark that spare IO
+  unusable, so one bad main row does not disable every spare column.
+* The table holds ``R + R x C + R + 1`` main rows (at least one). A fail that needs a new row when
+  the table is full sets overflow, and a run with overflow is not repairable.
+
+Allocation
+~~~~~~~~~~
+
+When a raw-mode program ends normally (not aborted, not timed out), the collar allocates spares and
+only then reports program done. The allocation binds the reserved lines first, then covers the
+remaining stored faults:
+
+* RM (repair-most) repeatedly takes the line with the most uncovered faulty cells, a row before a
+  column on a tie and the lower index before the higher, while spares of that kind are left.
+* ESP (essential spare pivoting) first covers every line with more than one uncovered fault (a row
+  with two or more uncovered faulty IOs gets a spare row, an IO with two or more uncovered faulty rows
+  gets a spare column, rows first, as long as spares of that kind are left), then covers each single
+  remaining fault with a spare row if one is left and otherwise a spare column.
+* WORD gives each distinct failing logical word one CAM entry, in the order the words first failed.
+  More distinct words than entries is not repairable.
+
+Usability is decided during allocation. A spare row is usable when its failing IOs are all taken
+out of the data path. A spare IO is usable when it has no fault in a main row that is not replaced
+and none in a spare row in use. Spares are bound to lines in index order from the usable ones, and
+an unusable spare IO below the highest IO in use is taken out of the data path too (see
+`Repair state`_).
+
+The result claims a repair only after a check over every stored fault: each faulty cell of a main
+row is in a replaced row or a replaced IO, each spare row in use has no fault outside the replaced
+IOs, and each spare IO in use has no fault in a row still in use. A table overflow, a must-repair
+that needs more spares than are usable, or an allocation that fails the check is reported not
+repairable. A result is never a repair that the check rejects. ESP and RM together must repair at
+least 97% of the fault maps that an exhaustive allocator finds repairable (see the verification
+plan), and never a map it rejects.
+
+The result stays in the collar until the next raw-mode run of that collar starts. It is read
+through the collar window and taken into the active repair state by REPAIR_APPLY or FUSE_PROGRAM.
+COLLAR_STATUS bit 2 (repair needed) and bit 3 (not repairable) show it for every collar.
+
+Repair steering, chain and fuses
+--------------------------------
+
+Repair state
+~~~~~~~~~~~~
+
+Each collar holds an active repair state of ``R`` row entries, ``C`` column entries and ``S`` word
+entries, each a valid bit and a value:
+
+* Row entry ``k`` valid: spare row ``k`` stands in for main physical row ``value``. Every access,
+  functional or repaired-mode test, whose physical row is ``value`` goes to the spare-row macro at
+  word ``k x mux + (a mod mux)``.
+* Column entries list the IOs taken out of the data path, in ascending IO order from entry 0, valid
+  entries first. Data bit ``i`` is carried by the ``i``-th IO that is not listed. The value written
+  to a listed IO is not specified, and its read value is ignored.
+* Word entry ``k`` valid: CAM entry ``k`` holds logical word address ``value``. A functional or
+  repaired-mode access to that word is served from the entry's flops and never reaches the macros.
+  The entry's data is undefined until the word is first written after the apply.
+
+Steering order on an access is the CAM, then the spare row, then the IO shift. Raw-mode test
+accesses bypass all three. The state resets to empty (no spare in use) on a core reset, and changes
+only by an apply. Functional ``ready`` is low in the cycle of an apply and the two cycles after it.
+
+The steering adds no cycle to the functional path. A repaired address never reaches a failed row,
+column or word.
+
+Repair chain
+~~~~~~~~~~~~
+
+Every collar's repair register (its segment) is part of one serial chain. A segment holds the
+collar's entries in the order rows 0 to ``R - 1``, columns 0 to ``C - 1``, words 0 to ``S - 1``,
+each sent as its valid bit and then its value from bit 0 up. Value widths are ``clog2(depth /
+mux)`` bits for rows, ``clog2(W + C)`` for columns and ``clog2(depth)`` for words. A collar without
+spares has an empty segment.
+
+The chain's stream order is the order in which bits leave it: collar ``N - 1``'s segment first,
+then collar ``N - 2``'s, down to collar 0's, each in the entry order above. A load pushes the bits in
+the same order. Chain entries are numbered from 0 in stream order, and that number is the entry
+index of a fuse record.
+
+The hub moves the chain with valid bits over the links, one bit per cycle into collar 0, and each
+collar forwards the bit that leaves its segment to the next. A capture copies, in every collar, the
+analysis result into the segment when the last raw-mode run of that collar was repairable and
+allocated at least one spare, and the active state otherwise. An apply copies every segment into
+the active state in the same cycle, after the last bit has settled.
+
+Fuse image
+~~~~~~~~~~
+
+The fuse array holds 1,024 words of 32 bits. Programming only sets bits.
+
+==========  ====================================================================================
+Word        Contents
+==========  ====================================================================================
+0           Header: [31:16] magic 0x4D42, [15:0] record count ``n``. Programmed last.
+1 to n      Records in strictly increasing entry index: [25:16] entry index, [15:0] value, other bits 0.
+n + 1       CRC-32 over words 0 to n, each word least significant byte first.
+==========  ====================================================================================
+
+The CRC is the IEEE 802.3 CRC-32 (reflected polynomial 0xEDB8_8320, initial value and final XOR
+0xFFFF_FFFF). Only entries with their valid bit set have a record, so a repair of ``k`` spares
+takes ``k + 2`` words.
+
+Power-up load
+~~~~~~~~~~~~~
+
+The load starts when the core leaves reset, and again on a FUSE_LOAD command. Functional ``ready``
+stays low until it ends, whatever its outcome, and the key-on test waits for it.
+
+1. The header is read. A header of 0 means a blank array: nothing is applied, FUSE_STATE becomes
+   blank and the load ends.
+2. A header without the magic, or with a count above the build's chain entries or above 1,022, is
+   corrupt.
+3. Records are read in order and expanded into the chain stream, with zeros for every entry that
+   has no record. A record whose entry index is not above the previous one's, whose entry index is
+   past the last entry, whose value does not fit the entry's width, or whose other bits are set
+   makes the image corrupt. Entries up to the last one are pushed.
+4. The CRC word is read and compared. When it matches and every record was good, the chain is
+   applied and FUSE_STATE becomes applied.
+
+A corrupt image applies nothing, leaves the active state as it was (empty after a reset), sets
+FUSE_STATE to corrupt, records the error code in FUSE_STATUS and sets INT_FUSE_ERR. A core reset in
+the middle of a load clears every repair state, and the load starts again after the reset. The
+default build's load, from the core leaving reset to its end, takes at most 4,096 cycles with every
+spare in use and the fuse array answering reads with a latency of 4 cycles.
+
+Programming
+~~~~~~~~~~~
+
+FUSE_PROGRAM captures the chain and moves it once round, with its output fed back to its input, so
+that every segment holds what it held after the capture. On the way it writes one record for every
+valid entry. Before writing any word of the image it reads that word, and a word that is not 0
+stops the programming with FUSE_ERR_NOT_BLANK. After the records and the CRC are written it reads
+them back, and a difference stops it with FUSE_ERR_VERIFY. The header is written last, and only
+when everything before it succeeded, then read back. Programming does not apply the chain. It
+ends with FUSE_STATE unchanged, or, on an error, with the error code in FUSE_STATUS and
+INT_FUSE_ERR set. A programming cut short by a core reset leaves a header of 0, so the next load
+finds the array blank, or the records already written and no header.
+
+Registers and commands
+~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ===========  ======  =======  ==============================================================
+Offset   Name         Access  Reset    Fields
+=======  ===========  ======  =======  ==============================================================
+0xE00    FUSE_STATUS  RO      0        [1:0] fuse state, [2] busy, [3] programmed since reset, [7:4] error code of the last load or programming, [25:16] records of the last load or programming
+0xE04    FUSE_CYCLES  RO      0        cycles of the last load, from its start to its end
+=======  ===========  ======  =======  ==============================================================
+
+Error codes: 0 none, 1 CRC mismatch, 2 bad header, 3 bad count, 4 record order, 5 bad record, 6
+programming found a set word, 7 programming verify.
+
+* REPAIR_APPLY captures and applies the chain without moving it: every collar with a repairable
+  result that allocated a spare takes it as its active state, and the others keep theirs.
+* FUSE_PROGRAM and FUSE_LOAD run as described above.
+* All three are rejected while the command path is busy, while online test is enabled, or while a
+  load or a programming runs. A RUN, KEYON or ONLINE_START is rejected while a load or a
+  programming runs. The command path is busy from an accepted REPAIR_APPLY, FUSE_PROGRAM or
+  FUSE_LOAD until it ends.
 
 Online transparent test
-~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------
 
-ONLINE_START and ONLINE_STOP are rejected, the ONLINE_* registers read 0 and answer writes with an
-error, and STATUS bit 6 and INT_ONLINE_ERR stay 0. The intended behaviour:
+The online test checks the memories in mission mode without disturbing the functional logic. It
+runs on the collars selected by ONLINE_MASK, in repaired mode (through the repair steering), while
+the functional ports stay open.
 
-* Registers: ONLINE_CTRL holds the rate in bits 15:0 (idle cycles between word tests) and the
-  steal threshold in bits 23:16. ONLINE_MASK_LO and ONLINE_MASK_HI enable collars 0 to 31 and 32
-  to 63. ONLINE_STATUS shows active in bit 0, error in bit 1, the first failing collar in bits 7:2
-  and the completed passes in bits 31:16. ONLINE_START and ONLINE_STOP start
-  and stop it. A RUN or KEYON is rejected while online test is enabled.
-* Each enabled collar walks its logical words in binary order. For one word it reads the word into
-  the save register, writes its inverse, reads and compares against the inverse that was actually
-  written, and restores the save register. It also compares a predicted and an observed MISR at the
-  end of each pass.
-* The word is held from the cycle its first read reaches the macro through the cycle its restore
-  write reaches the macro. The inverse write and the restore take their data from the save register
-  in the cycle they reach the macro.
-* A functional write to the held word anywhere in the window, the cycle of the first read, the
-  cycles that read is in flight and the restore cycle included, is merged into the save register in
-  order with its byte enables and does not reach the macro. A write in the restore cycle is merged
-  into the restore data.
+Registers and commands
+~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ===============  ======  ==========  ==========================================================
+Offset   Name             Access  Reset       Fields
+=======  ===============  ======  ==========  ==========================================================
+0xD00    ONLINE_CTRL      RWS     0x0004_0010  [15:0] rate, idle cycles between word tests of a collar; [23:16] steal threshold in cycles
+0xD04    ONLINE_MASK_LO   RWS     0           collars 0 to 31
+0xD08    ONLINE_MASK_HI   RWS     0           collars 32 to 63
+0xD0C    ONLINE_STATUS    RO      0           [0] active, [1] error, [7:2] first failing collar, [31:16] completed passes, summed over collars, saturating
+=======  ===============  ======  ==========  ==========================================================
+
+ONLINE_START latches the shadows and enables the test on the masked collars that the build has.
+It is rejected while the command path is busy or a fuse load or programming runs. ONLINE_STOP ends
+it: each collar finishes the word it holds, restore included, and then releases the port. ONLINE_STOP
+while the test is not running has no effect. While online test is enabled (from ONLINE_START
+until every collar has released after ONLINE_STOP), RUN, KEYON, FIFO_CLEAR excepted, REPAIR_APPLY,
+FUSE_PROGRAM and FUSE_LOAD are rejected. STATUS bit 6 shows it enabled. ONLINE_START clears the
+error, the first failing collar and the pass count.
+
+The collar window (see `Collar window`_) shows per collar its passes, the address of its first
+error and its last signatures.
+
+Word test
+~~~~~~~~~
+
+Each enabled collar walks its logical words in binary order, 0 to ``depth - 1``, and starts again.
+One word test is four accesses through the repair steering: read the word into the save register,
+write its inverse, read it and compare with the inverse that was written, write the save register
+back. Between word tests the collar waits ``rate`` cycles. An error is a second read that differs
+from what the inverse write wrote, with every functional write merged since. The first error sets
+the collar's error flag, INT_ONLINE_ERR and ONLINE_STATUS, and the collar goes on testing.
+
+At the end of each pass the collar also compares two MISRs (32 bits, polynomial
+``x^32 + x^22 + x^2 + x + 1``, folded over the word in 32-bit slices) that it accumulates over the
+pass, one over the values it expected from each second read and one over the values it read. A
+mismatch is an error at address ``depth``.
+
+Holding a word
+~~~~~~~~~~~~~~
+
+The word is held from the cycle its first read reaches the macro through the cycle its restore write
+reaches the macro, both included. The inverse write and the restore take their data from the save
+register in the cycle they reach the macro.
+
+* A functional write to the held word anywhere in the window, including the cycle of the first read,
+  the cycles that read is in flight and the restore cycle, is merged into the save register in order
+  with its byte enables and does not reach the macro. A write in the restore cycle is merged into
+  the restore data.
 * A functional read of the held word returns what a plain macro would return in that cycle: the
   original value with every earlier functional write applied and no later one, with the macro's
   latency, also in the restore cycle.
-* The engine uses idle cycles first. After waiting the steal threshold it takes the port, but a
-  functional access presented in cycle ``t`` is accepted no later than cycle ``t + 2``.
-* 1R1W arbitration. The engine takes one port at a time. A functional read and write of the same
-  address presented in one cycle are accepted together, in the same cycle. A read and a write of the
-  same address presented in consecutive cycles are accepted in presented order, never the later one
-  first. Steals are counted over both ports jointly: once an access waits because of a steal, no
-  further steal is made on either port until every waiting functional access is accepted. Each wait
-  stays within two cycles. Accesses to different addresses may be accepted in either order.
-* ONLINE_STOP lets the held word finish its restore before the collar is released. A core reset during a held window can leave that one word inverted, because the
-  functional logic is reset by the same ``rst_n``.
+* The second read is compared with the inverse that was actually written, so a write merged after
+  the inverse write raises no error.
 
-Redundancy analysis
-~~~~~~~~~~~~~~~~~~~
+Port sharing
+~~~~~~~~~~~~
 
-Nothing is analysed yet, and no repair is ever applied. The intended rules:
+The engine takes idle cycles first. When it has waited the steal threshold without an idle cycle,
+it takes the port while a functional request waits, but never for more than two consecutive cycles,
+and a functional access presented in cycle ``t`` is accepted no later than cycle ``t + 2``. No
+functional data is corrupted.
 
-* The fault table keeps, for each tracked row, its physical row and its failing IO vector over
-  ``W + C`` IOs, a fail count per row and a distinct-row count per IO. Overflow means not repairable.
-* A fault in a main row that lies in a spare IO stays an ordinary cell fault in the table. It does
-  not by itself mark the spare IO unusable, so one bad main row does not disable every spare column.
-* Must-repair, counted over main IOs and main rows: a row with more faulty IOs than spare columns
-  reserves a spare row, and an IO with more faulty rows than spare rows reserves a spare column.
-  Reservation is by count. Spares are bound to lines after the program ends.
-* Usability is decided during allocation. A spare IO is usable when it has no fault in any row that
-  is not replaced. A spare row is usable when its faults lie only in replaced IOs. The cell where a
-  used spare row meets a used spare column must be good.
-* The check that decides a claim: after the mapping, no functional cell (main row or spare row
-  standing in for it, and the IO or spare IO standing in for it) reaches a faulty cell. A result that
-  fails this check, or a table overflow, is reported not repairable. ESP and RM must repair at least
-  97% of the maps that an exhaustive allocator finds repairable and never claim a map it rejects.
-* WORD gives each distinct failing word one of 8 CAM entries.
+On a 1R1W collar the engine takes one port at a time. A functional read and write of the same
+address presented in one cycle are accepted together, in the same cycle. A read and a write of the
+same address presented in consecutive cycles are accepted in presented order, never the later one
+first. Steals are counted over both ports jointly: once an access waits because of a steal, no
+further steal is made on either port until every waiting functional access is accepted. Accesses to
+different addresses may be accepted in either order.
 
-Repair steering, chain and fuses
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Steering passes functional and test traffic straight through, FUSE_STATE reads blank, and the
-REPAIR_APPLY, FUSE_PROGRAM and FUSE_LOAD commands are rejected. The intended rules:
-
-* Steering order on an access: the word CAM, then the spare row compare on the physical row, then
-  the IO shift for spare columns. A replaced IO still receives write data, and its read value is
-  ignored.
-* Every collar's repair register is one segment of a serial chain in collar order. An apply copies
-  every segment into the active repair state in the same cycle.
-* The fuse image is a header, one record per used spare in chain order and a CRC-32 (IEEE 802.3,
-  reflected, initial value and final XOR 0xFFFF_FFFF) over the image. The header's valid word is
-  programmed last. Programming a non-blank image area is an error.
-* Power-up load: read the header, expand records into the chain with zeros for unused spares, check
-  the record count against the build's spares, strictly increasing chain order and the CRC, then apply.
-  A CRC mismatch or a bad record applies nothing, reports corrupt and sets INT_FUSE_ERR. A blank
-  array loads nothing and reports blank. The default build's load ends within 4,096 cycles.
-* Functional ports stay not ready until the load ends, whatever its outcome. A core reset during a
-  load clears all repair state, and the load starts again.
-* A repaired address never reaches a failed row, column or word.
+A core reset during a held window can leave that one word inverted, because the functional logic
+is reset by the same ``rst_n``. A RUN or KEYON is rejected while online test is enabled.

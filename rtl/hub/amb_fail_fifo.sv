@@ -70,13 +70,14 @@ module amb_fail_fifo
 
     assign request = link_valid[First+:4];
 
-    // Round robin: the input after the last granted one comes first
+    // Round robin: the input after the last granted one comes first. The candidate index is kept
+    // unsigned, because a size cast of an int sum stays signed and indexes out of range in Yosys.
     always_comb begin
+      logic [1:0] candidate;
       grant = '0;
-      for (int step = 1; step <= 4; step++) begin
-        if (grant == '0 && request[2'(int'(last)+step)]) begin
-          grant[2'(int'(last)+step)] = 1'b1;
-        end
+      for (int unsigned step = 1; step <= 4; step++) begin
+        candidate = last + 2'(step);
+        if (grant == '0 && request[candidate]) grant[candidate] = 1'b1;
       end
     end
 

@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# Builds and runs the Monte Carlo redundancy analysis bench, checks every result, then prints the table.
+# MAPS sets maps per lane (default 2000), AREA=0 skips synthesis, BIRA_SOURCES replaces the RTL.
+set -u -o pipefail
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+out=${BUILD_DIR:-$root/build}/unit_bira_mc
+case "$out" in
+  /*) ;;
+  *) out="$(pwd)/$out" ;;
+esac
+maps=${MAPS:-2000}
+jobs=${JOBS:-2}
+[ "$jobs" -gt 2 ] && jobs=2
+mkdir -p "$out"
+export PYTHONDONTWRITEBYTECODE=1
+start=$(date +%s)
+status=0
+
+# ALLOCATOR SELF-CHECK AND MAPS
+# Both run beside the bench build, which takes most of the time.
+(
+  cd "$root/dv/ra" && python3 amb_ra_selftest.py >"$out/selftest.log" 2>&1
+  echo $? >"$out/selftest.rc"
+  python3 "$here/bira_mc.py" gen --out "$out" --maps "$maps" >"$out/gen.log" 2>&1
+  echo $? >"$out/gen.rc"
+) &
+python_job=$!
+
+# BENCH
+if [ -z "${BIRA_SOURCES:-}" ]; then
+  shopt -s nullglob
+  bira_files=("$root"/rtl/collar/amb_bira*.sv)
+  shopt -u nullglob
+  if [ ! -f "$root/rtl/collar/amb_bira.sv" ]; then
+    echo "FAIL bira_mc: rtl/collar/amb_bira.sv missing"
+    wait "$python_job"
+    exit 1
+  fi
+else
+  read -r -a bira_files <<<"$BIRA_SOURCES"
+fi
+if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_bira_mc -Mdir "$out/obj" -o tb_bira_mc \
+  -F "$root/rtl/pkg/pkg.f" -F "$root/rtl/common/common.f" "$root/rtl/collar/amb_addr_scramble.sv" \
+  "${bira_files[@]}" "$here/tb_bira_mc_lane.sv" "$here/tb_bira_mc.sv" >"$out/build.log" 2>&1; then
+  echo "FAIL bira_mc build: $(grep -m1 -E '%Error|error:' "$out/build.log")"
+  wait "$python_job"
+  exit 1
+fi
+wait "$python_job"
+if [ "$(cat "$out/selftest.rc")" != 0 ]; then
+  echo "FAIL bira_mc allocator selftest: $(grep -m1 FAIL "$out/selftest.log")"
+  status=1
+fi
+if [ "$(cat "$out/gen.rc")" != 0 ]; then
+  echo "FAIL bira_mc map generation: $(tail -n 1 "$out/gen.log")"
+  exit 1
+fi
+rm -f "$out"/results_*.txt
+
+# AREA
+# Synthesis runs beside the single-threaded simulation.
+rm -f "$out/area.json"
+area_job=
+if [ "${AREA:-1}" != 0 ]; then
+  bash "$here/area.sh" "$out" "${bira_files[@]}" >"$out/area.log" 2>&1 &
+  area_job=$!
+fi
+
+# SIMULATION
+# Assertion failures do not stop the run; the check assigns each to its map.
+if ! "$out/obj/tb_bira_mc" +dir="$out" +verilator+error+limit+1000000 >"$out/run.log" 2>&1 ||
+  ! grep -q "all lanes finished" "$out/run.log"; then
+  echo "FAIL bira_mc simulation: $(grep -m1 -E 'ERROR|%Error|%Fatal' "$out/run.log")"
+  status=1
+fi
+if grep -q "Assertion failed" "$out/run.log"; then
+  echo "FAIL bira_mc assertions: $(grep -c 'Assertion failed' "$out/run.log") failures, first:" \
+    "$(grep -m1 'Assertion failed' "$out/run.log")"
+  status=1
+fi
+
+# CHECK
+python3 "$here/bira_mc.py" check --out "$out" --maps "$maps" || status=1
+
+[ -n "$area_job" ] && wait "$area_job"
+python3 "$here/bira_mc.py" table --out "$out"
+echo "bira_mc runtime $(($(date +%s) - start)) s, $maps maps per lane"
+exit $status

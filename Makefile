@@ -4,7 +4,7 @@ BUILD ?= 0
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint test elab mutants formal coverage model synth pnr clean
+.PHONY: all lint test elab mutants formal coverage synth pnr clean
 
 all: lint test elab
 
@@ -22,6 +22,13 @@ mutants:
 
 synth:
 	BUILD=$(BUILD) BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) syn/synth.sh
+
+formal:
+	BUILD_DIR=$(BUILD_DIR) dv/formal/run.sh
+
+# Not set up yet: these targets fail rather than pass without running anything.
+coverage pnr:
+	@echo "make $@: not set up in this release (see dv/known_issues.txt)"; exit 1
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -972,10 +972,10 @@ not seen again. A read is placed by its physical row (see `Macro ports`_; spare 
 * The table keeps, for each tracked main row, its physical row and the OR of its failing IO vectors,
   a fail count per row, and a count of distinct faulty main rows per IO. Each spare row has its own
   entry for its failing IO vector, which is always kept.
-* Must-repair is counted over main rows and main IOs during the run. A main row with more faulty
-  main IOs than ``C`` reserves a spare row, and a main IO with more faulty main rows than ``R``
-  reserves a spare column. A reservation counts a spare and names the line, but does not bind a
-  spare. Later fails on a reserved line are not stored.
+* Must-repair is counted during the run over main rows and over every IO, spare IOs included. A
+  main row with more faulty IOs than ``C`` reserves a spare row, and an IO with more faulty main rows
+  than ``R`` reserves a column entry. A reservation counts a spare and names the line, but does not
+  bind a spare. Later fails on a reserved line are not stored.
 * A fault of a main row in a spare IO stays an ordinary cell fault. It does not mark that spare IO
   unusable, so one bad main row does not disable every spare column.
 * The table holds ``R + R x C + R + 1`` main rows (at least one). A fail that needs a new row when
@@ -985,29 +985,37 @@ Allocation
 ~~~~~~~~~~
 
 When a raw-mode program ends normally (not aborted, not timed out), the collar allocates spares and
-only then reports program done. The allocation binds the reserved lines first, then covers the
-remaining stored faults:
+only then reports program done. Spare IOs are lines like the main IOs: a column entry can take any
+IO out of the data path, and the shift then uses the IOs that are left. The allocation takes the
+reserved lines first and then repeats two steps until every stored fault of a main row is covered:
 
-* RM (repair-most) repeatedly takes the line with the most uncovered faulty cells, a row before a
-  column on a tie and the lower index before the higher, while spares of that kind are left.
-* ESP (essential spare pivoting) first covers every line with more than one uncovered fault (a row
-  with two or more uncovered faulty IOs gets a spare row, an IO with two or more uncovered faulty rows
-  gets a spare column, rows first, as long as spares of that kind are left), then covers each single
-  remaining fault with a spare row if one is left and otherwise a spare column.
-* WORD gives each distinct failing logical word one CAM entry, in the order the words first failed.
-  More distinct words than entries is not repairable.
+1. Must-repair with what is left. A row with more uncovered faulty IOs than column entries left
+   takes a spare row, and an IO with more uncovered faulty rows than spare rows left takes a column
+   entry, the lowest row first, then the lowest IO.
+2. One line by the collar's scheme:
 
-Usability is decided during allocation. A spare row is usable when its failing IOs are all taken
-out of the data path. A spare IO is usable when it has no fault in a main row that is not replaced
-and none in a spare row in use. Spares are bound to lines in index order from the usable ones, and
-an unusable spare IO below the highest IO in use is taken out of the data path too (see
-`Repair state`_).
+   * RM (repair-most) takes the line with the most uncovered faults, a row before an IO on a tie and
+     the lower index first, from the kinds that have spares left.
+   * ESP (essential spare pivoting) takes the lowest row with two or more uncovered faults, else the
+     lowest IO with two or more uncovered faults. When every remaining fault stands alone in its
+     row and its IO, it covers the lowest one with a spare row when at least as many spare rows as
+     column entries are left, and with a column entry otherwise.
 
-The result claims a repair only after a check over every stored fault: each faulty cell of a main
-row is in a replaced row or a replaced IO, each spare row in use has no fault outside the replaced
-IOs, and each spare IO in use has no fault in a row still in use. A table overflow, a must-repair
+A fault that is left when no spare of either kind remains makes the map not repairable. WORD gives
+each distinct failing logical word one CAM entry, in the order in which the words first failed, and
+more distinct words than entries is not repairable.
+
+The replaced main rows, in ascending order, are then bound to spare rows. Spare rows are taken in
+order of the fewest faulty IOs that are not already taken out, the lower index first on a tie. A
+spare row's faulty IOs are taken out too when the column entries allow it, and otherwise that spare
+row is passed over. Fewer usable spare rows than replaced rows is not repairable.
+
+The result claims a repair only after a check over every stored fault: with the result applied, no
+data bit of any word reaches a faulty cell, either in a main row that is still in use or in a spare
+row that stands in for one, through the IO that carries the bit. A fault in an IO that carries no
+data, such as a top spare IO that the shift does not reach, does not matter. A table overflow, a must-repair
 that needs more spares than are usable, or an allocation that fails the check is reported not
-repairable. A result is never a repair that the check rejects. ESP and RM together must repair at
+repairable. A result is never a repair that the check rejects. ESP and RM must each repair at
 least 97% of the fault maps that an exhaustive allocator finds repairable (see the verification
 plan), and never a map it rejects.
 

@@ -23,17 +23,19 @@ module amb_link
     input  fail_t collar_fail
 );
 
-  cmd_t  cmd_stage [STAGES+1];
-  rsp_t  rsp_stage [STAGES+1];
+  // The command and response flops have arrays of their own, apart from the link inputs, so the
+  // linter sees no path from a link input to its output.
+  cmd_t  cmd_q     [STAGES];
+  rsp_t  rsp_q     [STAGES];
+  cmd_t  cmd_in    [STAGES];
+  rsp_t  rsp_in    [STAGES];
   logic  fail_valid[STAGES+1];
   logic  fail_ready[STAGES+1];
   fail_t fail_stage[STAGES+1];
 
   // Stage 0 sits at the source of each direction.
-  assign cmd_stage[0]       = hub_cmd;
-  assign collar_cmd         = cmd_stage[STAGES];
-  assign rsp_stage[0]       = collar_rsp;
-  assign hub_rsp            = rsp_stage[STAGES];
+  assign collar_cmd         = cmd_q[STAGES-1];
+  assign hub_rsp            = rsp_q[STAGES-1];
   assign fail_valid[0]      = collar_fail_valid;
   assign fail_stage[0]      = collar_fail;
   assign collar_fail_ready  = fail_ready[0];
@@ -43,13 +45,21 @@ module amb_link
 
   // STAGES
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    if (s == 0) begin : g_first
+      assign cmd_in[s] = hub_cmd;
+      assign rsp_in[s] = collar_rsp;
+    end else begin : g_next
+      assign cmd_in[s] = cmd_q[s-1];
+      assign rsp_in[s] = rsp_q[s-1];
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cmd_stage[s+1] <= '0;
-        rsp_stage[s+1] <= '0;
+        cmd_q[s] <= '0;
+        rsp_q[s] <= '0;
       end else begin
-        cmd_stage[s+1] <= cmd_stage[s];
-        rsp_stage[s+1] <= rsp_stage[s];
+        cmd_q[s] <= cmd_in[s];
+        rsp_q[s] <= rsp_in[s];
       end
     end
 

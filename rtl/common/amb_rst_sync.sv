@@ -13,6 +13,9 @@ module amb_rst_sync #(
   /* verilator lint_on SYNCASYNCNET */
 
   // RELEASE CHAIN
+  // Keep stops synthesis from merging these flops with any other flop of the same function, which
+  // would give the chain's output and the reset tree a shared driver outside the synchronizer.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage <= '0;

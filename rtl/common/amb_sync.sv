@@ -13,6 +13,8 @@ module amb_sync #(
   logic [STAGES-1:0][WIDTH-1:0] stage;
 
   // SYNCHRONIZER CHAIN
+  // Keep stops synthesis from merging the stages with flops of the same function elsewhere.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage <= {STAGES{RESET_VALUE}};

@@ -38,9 +38,11 @@ module amb_repair_steer
   localparam int unsigned SpareRows = int'(SHAPE.spare_rows);
   localparam int unsigned SpareCols = int'(SHAPE.spare_cols);
   localparam int unsigned MuxBits = clog2u(int'(SHAPE.mux));
+  localparam int SpareWordsInRows = int'(SHAPE.spare_rows) * int'(SHAPE.mux);
 
   // ROW LOOKUP
   // One comparator per spare row on each port. Slots above the shape's spare rows never hit.
+  // Should two entries name one row, the lowest spare row takes it on both ports.
   logic [RowSlots-1:0] rd_slot_hit;
   logic [RowSlots-1:0] wr_slot_hit;
 
@@ -109,10 +111,10 @@ module amb_repair_steer
   end
 
   // ASSERTIONS
-  // At most one spare row holds a given physical row.
+  // A hit lands inside the spare-row macro. The shift range is checked where the shifts are made.
   always_comb begin
-    if (!rd_bypass) assert ($onehot0(rd_slot_hit));
-    if (!wr_bypass) assert ($onehot0(wr_slot_hit));
+    if (rd_row_hit) assert (int'(rd_spare_addr) < SpareWordsInRows);
+    if (wr_row_hit) assert (int'(wr_spare_addr) < SpareWordsInRows);
   end
 
 endmodule

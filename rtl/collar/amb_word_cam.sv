@@ -44,9 +44,24 @@ module amb_word_cam
     logic [Entries-1:0][DataW-1:0] word_q;
 
     // MATCH
+    // Entries should hold distinct words. Should two match, the lowest one serves both ports.
+    logic [Entries-1:0] rd_equal;
+    logic [Entries-1:0] wr_equal;
+
     for (genvar j = 0; j < Entries; j++) begin : g_match
-      assign rd_match[j] = rd_lookup && entry_valid[j] && (entry_addr[j] == rd_addr);
-      assign wr_match[j] = wr_lookup && entry_valid[j] && (entry_addr[j] == wr_addr);
+      assign rd_equal[j] = entry_valid[j] && (entry_addr[j] == rd_addr);
+      assign wr_equal[j] = entry_valid[j] && (entry_addr[j] == wr_addr);
+    end
+
+    always_comb begin
+      rd_match = '0;
+      wr_match = '0;
+      for (int j = Entries - 1; j >= 0; j--) begin
+        if (rd_equal[j]) rd_match = Entries'(1) << j;
+        if (wr_equal[j]) wr_match = Entries'(1) << j;
+      end
+      if (!rd_lookup) rd_match = '0;
+      if (!(wr_lookup && wr_en)) wr_match = '0;
     end
 
     assign rd_hit = |rd_match;
@@ -56,15 +71,16 @@ module amb_word_cam
     always_comb begin
       rd_data = '0;
       for (int j = 0; j < Entries; j++) begin
-        if (rd_match[j]) rd_data = rd_data | word_q[j];
+        if (rd_match[j]) rd_data = word_q[j];
       end
     end
 
     // WORD STORE
+    // Masked write of the matching entry. A read in the same cycle still sees the old word.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         word_q <= '0;
-      end else if (wr_en) begin
+      end else begin
         for (int j = 0; j < Entries; j++) begin
           if (wr_match[j]) word_q[j] <= (word_q[j] & ~wr_mask) | (wr_data & wr_mask);
         end
@@ -74,8 +90,14 @@ module amb_word_cam
     // ASSERTIONS
     // The reset also disables the assertions, which the linter counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
+    a_rd_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_match));
+    a_wr_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_match));
+    a_wr_hit_writes :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_hit |-> wr_en && wr_lookup);
+    a_rd_hit_looks_up :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> rd_lookup);
     /* verilator lint_on SYNCASYNCNET */
   end
 

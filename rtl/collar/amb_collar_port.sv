@@ -13,42 +13,55 @@ module amb_collar_port
     localparam int unsigned IoW = shape_io_w(SHAPE),
     localparam int unsigned ShiftW = (SHAPE.spare_cols > 0) ? clog2u(int'(SHAPE.spare_cols) + 1) : 1
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
+    input logic clk,
+    input logic rst_n,
     // Mode, held by the collar
-    input  amb_mode_e                                          mode,
-    input  logic                                               func_en,
-    input  logic                                               test_hold,        // engine busy
+    input amb_mode_e mode,
+    input logic func_en,
+    input logic test_hold,  // engine busy
     // Repair state
-    input  logic         [  RowSlots-1:0]                      spare_row_valid,
-    input  logic         [  RowSlots-1:0][      MAX_ROW_W-1:0] spare_row_addr,
-    input  logic         [     DataW-1:0][         ShiftW-1:0] io_rd_shift,
-    input  logic         [       IoW-1:0][         ShiftW-1:0] io_wr_shift,
-    input  logic         [CamEntries-1:0]                      cam_valid,
-    input  logic         [CamEntries-1:0][MAX_WORD_ADDR_W-1:0] cam_addr,
+    input logic [RowSlots-1:0] spare_row_valid,
+    input logic [RowSlots-1:0][MAX_ROW_W-1:0] spare_row_addr,
+    input logic [DataW-1:0][ShiftW-1:0] io_rd_shift,
+    input logic [IoW-1:0][ShiftW-1:0] io_wr_shift,
+    input logic [CamEntries-1:0] cam_valid,
+    input logic [CamEntries-1:0][MAX_WORD_ADDR_W-1:0] cam_addr,
     // Test accesses from the engine
-    input  logic                                               test_valid,
-    input  amb_test_op_t                                       test_op,
-    input  logic                                               test_capture,
-    output logic                                               test_busy,
+    input logic test_valid,
+    input amb_test_op_t test_op,
+    input logic test_capture,
+    output logic test_busy,
     // Test read return
-    output logic                                               test_rd_valid,
-    output amb_test_rd_t                                       test_rd,
-    output logic                                               test_rd_raw,
-    output logic                                               test_rd_capture,
+    output logic test_rd_valid,
+    output amb_test_rd_t test_rd,
+    output logic test_rd_raw,
+    output logic test_rd_capture,
     // Functional side
-    input  func_req_t                                          func_req,
-    output func_rsp_t                                          func_rsp,
+    input func_req_t func_req,
+    output func_rsp_t func_rsp,
     // Main and spare-row macros
-    output mem_req_t                                           mem_req,
-    input  mem_rsp_t                                           mem_rsp,
-    output mem_req_t                                           spare_req,
-    input  mem_rsp_t                                           spare_rsp
+    output mem_req_t mem_req,
+    input mem_rsp_t mem_rsp,
+    output mem_req_t spare_req,
+    input mem_rsp_t spare_rsp,
+    // Online transparent test
+    input amb_online_ctl_t online,
+    input logic repair_hold,  // repair apply
+    output logic online_busy,
+    output logic online_err,
+    output logic online_pass,
+    output logic [15:0] online_passes,
+    output logic online_err_valid,
+    output logic [MAX_RAW_ADDR_W-1:0] online_err_addr,
+    output logic [31:0] online_misr_exp,
+    output logic [31:0] online_misr_obs
 );
 
   localparam int unsigned AddrW = shape_addr_w(SHAPE);
   localparam int unsigned RawAddrW = shape_raw_addr_w(SHAPE);
   localparam int unsigned Lat = int'(SHAPE.read_lat);
+  localparam int unsigned BeW = shape_be_w(SHAPE);
+  localparam bit Dual = (SHAPE.port == PORT_1R1W);
 
   // Test port register entry
   typedef struct packed {
@@ -62,12 +75,17 @@ module amb_collar_port
   typedef struct packed {
     logic func;
     logic test;
+    logic first;  // online first read
+    logic second;  // online second read
     logic spare;
     logic raw;
     logic capture;
     logic cmp;
     logic cam_hit;
     logic [DataW-1:0] cam_data;
+    logic held;  // functional read of the held word
+    logic [BeW-1:0] held_mask;
+    logic [DataW-1:0] held_data;
     logic [IoW-1:0] exp_data;
     amb_test_tag_t tag;
   } rd_pipe_t;
@@ -77,12 +95,31 @@ module amb_collar_port
   rd_pipe_t rd_pipe_d;
   rd_pipe_t rd_ret;
 
-  logic func_open;
+  logic func_mode;
+  logic open_base;
+  logic usable;
   logic running_q;
+  logic rd_want;
+  logic wr_want;
+  logic rd_ready;
+  logic wr_ready;
   logic func_rd_go;
   logic func_wr_go;
+  logic func_wr_mem;
   logic sel_test;
   logic test_rd_pending;
+
+  logic steal;
+  logic rd_order_hold;
+  logic wr_held_hit;
+  logic rd_held_hit;
+  logic [BeW-1:0] rd_snap_mask;
+  logic [DataW-1:0] rd_snap_data;
+  logic eng_rd_go;
+  logic eng_rd_first;
+  logic eng_wr_go;
+  logic [AddrW-1:0] eng_addr;
+  logic [DataW-1:0] eng_wr_data;
 
   logic rd_go;
   logic wr_go;
@@ -122,6 +159,8 @@ module amb_collar_port
   logic [IoW-1:0] ret_io;
   logic [DataW-1:0] ret_steered;
   logic [DataW-1:0] ret_data;
+  logic [DataW-1:0] ret_held_bits;
+  logic [DataW-1:0] func_data;
 
   // READY
   // Test accesses own the macro from the test register until their reads have returned.
@@ -136,10 +175,59 @@ module amb_collar_port
     else running_q <= 1'b1;
   end
 
-  assign test_busy  = test_q.valid || test_rd_pending;
-  assign func_open  = running_q && func_en && (mode == MODE_FUNC) && !test_hold && !test_busy;
-  assign func_rd_go = func_req.rd_valid && func_open;
-  assign func_wr_go = func_req.wr_valid && func_open;
+  // Online test shares the port in functional and online mode. A steal closes both readies, and
+  // a 1R1W read also waits behind an older write.
+  assign test_busy = test_q.valid || test_rd_pending;
+  assign func_mode = (mode == MODE_FUNC) || (mode == MODE_ONLINE);
+  assign usable = running_q && func_mode && !test_hold && !test_busy && !repair_hold;
+  assign open_base = usable && func_en;
+  assign rd_want = func_req.rd_valid && open_base;
+  assign wr_want = func_req.wr_valid && open_base;
+  assign rd_ready = open_base && !steal && !rd_order_hold;
+  assign wr_ready = open_base && !steal;
+  assign func_rd_go = func_req.rd_valid && rd_ready;
+  assign func_wr_go = func_req.wr_valid && wr_ready;
+  assign func_wr_mem = func_wr_go && !wr_held_hit;
+
+  // TRANSPARENT ENGINE
+  amb_transparent #(
+      .SHAPE(SHAPE)
+  ) u_transparent (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .online       (online),
+      .usable       (usable),
+      .rd_want      (rd_want),
+      .rd_addr      (func_req.rd_addr[AddrW-1:0]),
+      .rd_accept    (func_rd_go),
+      .wr_want      (wr_want),
+      .wr_addr      (func_req.wr_addr[AddrW-1:0]),
+      .wr_data      (func_req.wr_data[DataW-1:0]),
+      .wr_be        (func_req.wr_be[BeW-1:0]),
+      .wr_accept    (func_wr_go),
+      .steal        (steal),
+      .rd_order_hold(rd_order_hold),
+      .wr_held_hit  (wr_held_hit),
+      .rd_held_hit  (rd_held_hit),
+      .rd_snap_mask (rd_snap_mask),
+      .rd_snap_data (rd_snap_data),
+      .eng_rd_go    (eng_rd_go),
+      .eng_rd_first (eng_rd_first),
+      .eng_wr_go    (eng_wr_go),
+      .eng_addr     (eng_addr),
+      .eng_wr_data  (eng_wr_data),
+      .first_ret    (rd_ret.first),
+      .second_ret   (rd_ret.second),
+      .ret_data     (ret_data),
+      .busy         (online_busy),
+      .err          (online_err),
+      .pass         (online_pass),
+      .passes       (online_passes),
+      .err_valid    (online_err_valid),
+      .err_addr     (online_err_addr),
+      .misr_exp     (online_misr_exp),
+      .misr_obs     (online_misr_obs)
+  );
 
   // TEST PORT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,8 +246,9 @@ module amb_collar_port
     end
   end
 
-  // FUNCTIONAL AND TEST MUX
-  // The select comes from the test register, so the functional request only passes one mux level.
+  // FUNCTIONAL, ONLINE AND TEST MUX
+  // The test select comes from the test register. Online accesses come from the engine's own
+  // registers, so the functional request passes one mux level on each side.
   assign sel_test = test_q.valid;
 
   for (genvar i = 0; i < IoW; i++) begin : g_be
@@ -173,10 +262,23 @@ module amb_collar_port
   always_comb begin
     if (sel_test) begin
       rd_go = test_q.op.rd;
-      wr_go = test_q.op.wr;
       rd_bypass = test_q.raw;
-      wr_bypass = test_q.raw;
       rd_log_addr = MAX_RAW_ADDR_W'(test_q.op.tag.addr[RawAddrW-1:0]);
+    end else if (eng_rd_go) begin
+      rd_go = 1'b1;
+      rd_bypass = 1'b0;
+      rd_log_addr = MAX_RAW_ADDR_W'(eng_addr);
+    end else begin
+      rd_go = func_rd_go;
+      rd_bypass = 1'b0;
+      rd_log_addr = MAX_RAW_ADDR_W'(func_req.rd_addr[AddrW-1:0]);
+    end
+  end
+
+  always_comb begin
+    if (sel_test) begin
+      wr_go = test_q.op.wr;
+      wr_bypass = test_q.raw;
       wr_log_addr = MAX_RAW_ADDR_W'(test_q.op.tag.addr[RawAddrW-1:0]);
       if (test_q.raw) begin
         wr_data_in = test_q.op.wr_data[IoW-1:0];
@@ -185,12 +287,15 @@ module amb_collar_port
         wr_data_in = IoW'(test_q.op.wr_data[DataW-1:0]);
         wr_mask_in = IoW'({DataW{1'b1}});
       end
-    end else begin
-      rd_go = func_rd_go;
-      wr_go = func_wr_go;
-      rd_bypass = 1'b0;
+    end else if (eng_wr_go) begin
+      wr_go = 1'b1;
       wr_bypass = 1'b0;
-      rd_log_addr = MAX_RAW_ADDR_W'(func_req.rd_addr[AddrW-1:0]);
+      wr_log_addr = MAX_RAW_ADDR_W'(eng_addr);
+      wr_data_in = IoW'(eng_wr_data);
+      wr_mask_in = IoW'({DataW{1'b1}});
+    end else begin
+      wr_go = func_wr_mem;
+      wr_bypass = 1'b0;
       wr_log_addr = MAX_RAW_ADDR_W'(func_req.wr_addr[AddrW-1:0]);
       wr_data_in = IoW'(func_req.wr_data[DataW-1:0]);
       wr_mask_in = be_mask;
@@ -264,12 +369,13 @@ module amb_collar_port
   );
 
   // MACRO REQUESTS
-  // A raw access goes by address to the main or spare-row macro. Any other access goes to the
-  // spare-row macro on a row hit, and one at or above the depth touches neither macro.
-  assign rd_to_spare = rd_go && (rd_bypass ? rd_spare : rd_row_hit);
-  assign wr_to_spare = wr_go && (wr_bypass ? wr_spare : wr_row_hit);
-  assign rd_to_main  = rd_go && !rd_spare && (rd_bypass || !rd_row_hit);
-  assign wr_to_main  = wr_go && !wr_spare && (wr_bypass || !wr_row_hit);
+  // A raw access goes by address to the main or spare-row macro. Any other access is served by
+  // the word CAM on a hit and touches neither macro, else goes to the spare-row macro on a row hit.
+  // One at or above the depth touches neither macro.
+  assign rd_to_spare = rd_go && (rd_bypass ? rd_spare : (rd_row_hit && !rd_cam_hit));
+  assign wr_to_spare = wr_go && (wr_bypass ? wr_spare : (wr_row_hit && !wr_cam_hit));
+  assign rd_to_main  = rd_go && !rd_spare && (rd_bypass || (!rd_row_hit && !rd_cam_hit));
+  assign wr_to_main  = wr_go && !wr_spare && (wr_bypass || (!wr_row_hit && !wr_cam_hit));
 
   always_comb begin
     mem_req = '0;
@@ -290,17 +396,23 @@ module amb_collar_port
   end
 
   // READ PIPELINE
-  // Row hit and CAM data are registered here and travel with the read to line up with the macro.
+  // Row hit, CAM data and the held word's state as of the read's cycle are registered here and
+  // travel with the read to line up with the macro.
   always_comb begin
     rd_pipe_d = '0;
     rd_pipe_d.func = func_rd_go && !sel_test;
     rd_pipe_d.test = sel_test && test_q.op.rd;
+    rd_pipe_d.first = eng_rd_go && !sel_test && eng_rd_first;
+    rd_pipe_d.second = eng_rd_go && !sel_test && !eng_rd_first;
     rd_pipe_d.spare = rd_to_spare;
     rd_pipe_d.raw = rd_bypass;
     rd_pipe_d.capture = test_q.capture;
     rd_pipe_d.cmp = sel_test && test_q.op.rd && test_q.op.cmp;
     rd_pipe_d.cam_hit = rd_cam_hit;
     rd_pipe_d.cam_data = rd_cam_data;
+    rd_pipe_d.held = func_rd_go && rd_held_hit;
+    rd_pipe_d.held_mask = rd_snap_mask;
+    rd_pipe_d.held_data = rd_snap_data;
     rd_pipe_d.exp_data = test_q.op.exp_data[IoW-1:0];
     rd_pipe_d.tag = test_q.op.tag;
   end
@@ -315,16 +427,24 @@ module amb_collar_port
   end
 
   // READ RETURN
+  // A functional read of the held word takes the bytes written since the window opened from the
+  // save register, and the rest from the macro, which still held the original then.
   assign rd_ret   = rd_pipe_q[Lat-1];
   assign ret_io   = rd_ret.spare ? spare_rsp.rd_data[IoW-1:0] : mem_rsp.rd_data[IoW-1:0];
   assign ret_data = rd_ret.cam_hit ? rd_ret.cam_data : ret_steered;
 
+  for (genvar i = 0; i < DataW; i++) begin : g_held_bits
+    assign ret_held_bits[i] = rd_ret.held && rd_ret.held_mask[i/8];
+  end
+
+  assign func_data = (ret_data & ~ret_held_bits) | (rd_ret.held_data & ret_held_bits);
+
   always_comb begin
     func_rsp = '0;
-    func_rsp.rd_ready = func_open;
-    func_rsp.wr_ready = func_open;
+    func_rsp.rd_ready = rd_ready;
+    func_rsp.wr_ready = wr_ready;
     func_rsp.rd_valid = rd_ret.func;
-    func_rsp.rd_data = MAX_DATA_W'(ret_data);
+    func_rsp.rd_data = MAX_DATA_W'(func_data);
   end
 
   always_comb begin
@@ -339,23 +459,71 @@ module amb_collar_port
   assign test_rd_raw = rd_ret.raw;
   assign test_rd_capture = rd_ret.capture;
 
+  // FUNCTIONAL WAIT
+  // Cycles each functional request has waited while the port was open to it.
+  logic [1:0] rd_wait_q;
+  logic [1:0] wr_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_wait_q <= '0;
+      wr_wait_q <= '0;
+    end else begin
+      rd_wait_q <= (rd_want && !func_rd_go) ? ((rd_wait_q == 2'd3) ? 2'd3 : rd_wait_q + 2'd1) : '0;
+      wr_wait_q <= (wr_want && !func_wr_go) ? ((wr_wait_q == 2'd3) ? 2'd3 : wr_wait_q + 2'd1) : '0;
+    end
+  end
+
   // ASSERTIONS
+  // Single-expression forms first, for reuse in the formal wrapper.
+  // Checked at the clock edge, so a random state before the first reset is never judged.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // A request presented in cycle t is taken by t + 2
+      assert (!(rd_want && !func_rd_go && (rd_wait_q >= 2'd2)));
+      assert (!(wr_want && !func_wr_go && (wr_wait_q >= 2'd2)));
+      // A functional write to the held word never reaches a macro or the CAM
+      assert (!(wr_held_hit && func_wr_go && wr_go && !eng_wr_go && !sel_test));
+      // Online and functional accesses never meet on one macro port
+      assert (!(eng_rd_go && func_rd_go));
+      assert (!(eng_wr_go && func_wr_go));
+      assert (Dual || !((eng_rd_go || eng_wr_go) && (func_rd_go || func_wr_go)));
+      // Online accesses only outside test use
+      assert (!((eng_rd_go || eng_wr_go) && sel_test));
+    end
+  end
+
   // The reset also disables the assertions, which the linter counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   if (SHAPE.port == PORT_SP) begin : g_sp_assert
     assert property (@(posedge clk) disable iff (!rst_n) !(mem_req.rd_en && mem_req.wr_en));
     assert property (@(posedge clk) disable iff (!rst_n) !(spare_req.rd_en && spare_req.wr_en));
     assert property (@(posedge clk) disable iff (!rst_n) !(rd_go && wr_go));
+    assert property (@(posedge clk) disable iff (!rst_n) func_rsp.rd_ready == func_rsp.wr_ready);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (func_rd_go || func_wr_go) |-> (mode == MODE_FUNC) && func_en && !test_busy);
+      (func_rd_go || func_wr_go) |-> func_mode && func_en && !test_busy && !repair_hold);
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_to_main && rd_to_spare));
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_to_main && wr_to_spare));
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_ret.func && rd_ret.test));
-  assert property (@(posedge clk) disable iff (!rst_n) test_valid |-> (mode != MODE_FUNC));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_valid |-> (mode == MODE_RAW) || (mode == MODE_REPAIRED));
   assert property (@(posedge clk) disable iff (!rst_n) !(test_valid && test_op.rd && test_op.wr));
   assert property (@(posedge clk) disable iff (!rst_n) wr_cam_hit |-> wr_go);
+
+  // Functional wait under online test: presented in t, taken by t + 2
+  assert property (@(posedge clk) disable iff (!rst_n) rd_want && !func_rd_go && $past(
+      rd_want && !func_rd_go
+  ) |=> !rd_want || func_rd_go);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_want && !func_wr_go && $past(
+      wr_want && !func_wr_go
+  ) |=> !wr_want || func_wr_go);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_wait_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_wait_q <= 2'd2);
+
+  // A functional write to the held word stays off the macro
+  assert property (@(posedge clk) disable iff (!rst_n) func_wr_go && wr_held_hit |-> !func_wr_mem);
 
   // Functional addresses at or above the depth are undefined, so an accepted one is an error
   assert property (@(posedge clk) disable iff (!rst_n)

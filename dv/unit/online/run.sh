@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# Builds and runs the online test benches: the collar port with its transparent engine, then the hub controller.
+set -u -o pipefail
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+rtl=$root/rtl
+out=${BUILD_DIR:-$root/build}/unit_online
+jobs=${JOBS:-2}
+seed=${SEED:-1}
+status=0
+
+port_sources=(
+  "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_repair_steer.sv"
+  "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_port.sv"
+  "$here/amb_online_tb_sram.sv" "$here/tb_amb_online_harness.sv" "$here/tb_amb_online.sv"
+)
+ctrl_sources=("$rtl/hub/amb_online.sv" "$here/tb_amb_online_ctrl.sv")
+
+# The testbench is not held to the RTL lint rules, so its warnings stay in the build log.
+run() {
+  local top=$1
+  shift
+  local dir=$out/$top
+  mkdir -p "$dir"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module "$top" \
+    -Mdir "$dir/obj" -o tb -F "$rtl/pkg/pkg.f" "$@" >"$dir/build.log" 2>&1; then
+    echo "FAIL $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+    status=1
+    return
+  fi
+  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" >"$dir/run.log" 2>&1
+  grep -E "worst|passes|seed|stuck" "$dir/run.log" | sed 's/^/  /'
+  if grep -q "^PASS $top" "$dir/run.log"; then
+    echo "PASS $top"
+  else
+    echo "FAIL $top: $(grep -m1 -E '^FAIL|ERROR|%Error' "$dir/run.log")"
+    status=1
+  fi
+}
+
+run tb_amb_online "${port_sources[@]}"
+if [ -z "${FAIL_FAST:-}" ] || [ "$status" -eq 0 ]; then
+  run tb_amb_online_ctrl "${ctrl_sources[@]}"
+fi
+exit $status

@@ -1,0 +1,97 @@
+// Online transparent test unit bench: four port shapes under random traffic and directed cases.
+module tb_amb_online;
+  import amb_pkg::*;
+
+  localparam int unsigned Harnesses = 4;
+
+  // Shapes under test
+  localparam amb_shape_t ShapeSp1 = make_shape(96, 32, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0);
+  localparam amb_shape_t ShapeSp2 = with_scramble(
+      make_shape(128, 72, PORT_SP, 2, 2, 1, 1, 0, BIRA_ESP, 0), 3, 64'h201, 16'h0001
+  );
+  localparam amb_shape_t ShapeDual1 = make_shape(64, 24, PORT_1R1W, 1, 1, 0, 0, 8, BIRA_WORD, 0);
+  localparam amb_shape_t ShapeDual2 = make_shape(128, 39, PORT_1R1W, 2, 2, 1, 1, 0, BIRA_ESP, 0);
+
+  logic clk;
+  logic [Harnesses-1:0] done;
+  int unsigned errors[Harnesses];
+  int unsigned worst[Harnesses];
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  tb_amb_online_harness #(
+      .SHAPE (ShapeSp1),
+      .SEED  (21),
+      .REPAIR(1'b0),
+      .CYCLES(24000),
+      .NAME  ("sp_lat1_96x32")
+  ) u_sp1 (
+      .clk       (clk),
+      .done      (done[0]),
+      .errors    (errors[0]),
+      .worst_wait(worst[0])
+  );
+
+  tb_amb_online_harness #(
+      .SHAPE (ShapeSp2),
+      .SEED  (22),
+      .REPAIR(1'b1),
+      .CYCLES(24000),
+      .NAME  ("sp_lat2_128x72_repaired")
+  ) u_sp2 (
+      .clk       (clk),
+      .done      (done[1]),
+      .errors    (errors[1]),
+      .worst_wait(worst[1])
+  );
+
+  tb_amb_online_harness #(
+      .SHAPE (ShapeDual1),
+      .SEED  (23),
+      .REPAIR(1'b1),
+      .CYCLES(24000),
+      .NAME  ("1r1w_lat1_64x24_cam")
+  ) u_dual1 (
+      .clk       (clk),
+      .done      (done[2]),
+      .errors    (errors[2]),
+      .worst_wait(worst[2])
+  );
+
+  tb_amb_online_harness #(
+      .SHAPE (ShapeDual2),
+      .SEED  (24),
+      .REPAIR(1'b1),
+      .CYCLES(24000),
+      .NAME  ("1r1w_lat2_128x39_repaired")
+  ) u_dual2 (
+      .clk       (clk),
+      .done      (done[3]),
+      .errors    (errors[3]),
+      .worst_wait(worst[3])
+  );
+
+  initial begin
+    int unsigned total;
+    int unsigned worst_all;
+    fork
+      wait (&done);
+      begin
+        #20_000_000;
+        $display("ERROR timeout");
+      end
+    join_any
+    total = (&done) ? 0 : 1;
+    worst_all = 0;
+    for (int h = 0; h < Harnesses; h++) begin
+      total += errors[h];
+      if (worst[h] > worst_all) worst_all = worst[h];
+    end
+    $display("worst functional wait over all shapes: %0d cycles", worst_all);
+    if (total == 0) $display("PASS tb_amb_online");
+    else $display("FAIL tb_amb_online: %0d errors", total);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1001 @@
+// Collar port with online test on one shape, checked against a plain-memory reference.
+module tb_amb_online_harness
+  import amb_pkg::*;
+#(
+    parameter amb_shape_t SHAPE = make_shape(64, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0),
+    parameter int unsigned SEED = 1,
+    parameter bit REPAIR = 1'b0,
+    parameter int unsigned CYCLES = 20000,
+    parameter string NAME = "shape"
+) (
+    input  logic        clk,
+    output logic        done,
+    output int unsigned errors,
+    output int unsigned worst_wait
+);
+
+  localparam int unsigned Words = int'(SHAPE.words);
+  localparam int unsigned Mux = int'(SHAPE.mux);
+  localparam int unsigned DataW = int'(SHAPE.data_bits);
+  localparam int unsigned BeW = shape_be_w(SHAPE);
+  localparam int unsigned IoW = shape_io_w(SHAPE);
+  localparam int unsigned SpareRows = int'(SHAPE.spare_rows);
+  localparam int unsigned SpareCols = int'(SHAPE.spare_cols);
+  localparam int unsigned SpareWords = int'(SHAPE.spare_words);
+  localparam int unsigned SpareMacroWords = (SpareRows > 0) ? SpareRows * Mux : 1;
+  localparam int unsigned Lat = int'(SHAPE.read_lat);
+  localparam int unsigned RowSlots = (SpareRows > 0) ? SpareRows : 1;
+  localparam int unsigned CamEntries = (SpareWords > 0) ? SpareWords : 1;
+  localparam int unsigned ShiftW = (SpareCols > 0) ? clog2u(SpareCols + 1) : 1;
+  localparam bit Dual = (SHAPE.port == PORT_1R1W);
+  localparam int unsigned SkipIo = 5;  // IO taken out of the data path when a column is repaired
+  localparam logic [31:0] MisrPoly = 32'h0040_0007;
+
+  // DUT SIGNALS
+  logic rst_n;
+  amb_mode_e mode;
+  logic func_en;
+  logic repair_hold;
+  amb_online_ctl_t online;
+  logic [RowSlots-1:0] spare_row_valid;
+  logic [RowSlots-1:0][MAX_ROW_W-1:0] spare_row_addr;
+  // Zero from time 0, before the sequence starts, so the steering never sees a shift past its IOs
+  logic [DataW-1:0][ShiftW-1:0] io_rd_shift = '0;
+  logic [IoW-1:0][ShiftW-1:0] io_wr_shift = '0;
+  logic [CamEntries-1:0] cam_valid;
+  logic [CamEntries-1:0][MAX_WORD_ADDR_W-1:0] cam_addr;
+  logic test_busy;
+  logic test_rd_valid;
+  amb_test_rd_t test_rd;
+  logic test_rd_raw;
+  logic test_rd_capture;
+  amb_func_req_t func_req;
+  amb_func_rsp_t func_rsp;
+  amb_mem_req_t mem_req;
+  amb_mem_rsp_t mem_rsp;
+  amb_mem_req_t spare_req;
+  amb_mem_rsp_t spare_rsp;
+  logic online_busy;
+  logic online_err;
+  logic online_pass;
+  logic [15:0] online_passes;
+  logic online_err_valid;
+  logic [MAX_RAW_ADDR_W-1:0] online_err_addr;
+  logic [31:0] online_misr_exp;
+  logic [31:0] online_misr_obs;
+
+  amb_collar_port #(
+      .SHAPE(SHAPE)
+  ) u_port (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mode            (mode),
+      .func_en         (func_en),
+      .test_hold       (1'b0),
+      .spare_row_valid (spare_row_valid),
+      .spare_row_addr  (spare_row_addr),
+      .io_rd_shift     (io_rd_shift),
+      .io_wr_shift     (io_wr_shift),
+      .cam_valid       (cam_valid),
+      .cam_addr        (cam_addr),
+      .test_valid      (1'b0),
+      .test_op         ('0),
+      .test_capture    (1'b0),
+      .test_busy       (test_busy),
+      .test_rd_valid   (test_rd_valid),
+      .test_rd         (test_rd),
+      .test_rd_raw     (test_rd_raw),
+      .test_rd_capture (test_rd_capture),
+      .func_req        (func_req),
+      .func_rsp        (func_rsp),
+      .mem_req         (mem_req),
+      .mem_rsp         (mem_rsp),
+      .spare_req       (spare_req),
+      .spare_rsp       (spare_rsp),
+      .online          (online),
+      .repair_hold     (repair_hold),
+      .online_busy     (online_busy),
+      .online_err      (online_err),
+      .online_pass     (online_pass),
+      .online_passes   (online_passes),
+      .online_err_valid(online_err_valid),
+      .online_err_addr (online_err_addr),
+      .online_misr_exp (online_misr_exp),
+      .online_misr_obs (online_misr_obs)
+  );
+
+  amb_online_tb_sram #(
+      .WORDS(Words),
+      .IO_W (IoW),
+      .LAT  (Lat),
+      .PORT (SHAPE.port)
+  ) u_main (
+      .clk(clk),
+      .req(mem_req),
+      .rsp(mem_rsp)
+  );
+
+  amb_online_tb_sram #(
+      .WORDS(SpareMacroWords),
+      .IO_W (IoW),
+      .LAT  (Lat),
+      .PORT (SHAPE.port)
+  ) u_spare (
+      .clk(clk),
+      .req(spare_req),
+      .rsp(spare_rsp)
+  );
+
+  // ENGINE PROBES
+  // Used for stimulus timing and coverage only, never for expected values.
+  logic probe_held;
+  int probe_state;
+  logic probe_first;
+  logic probe_invert;
+  logic probe_second;
+  logic probe_restore;
+  logic probe_read1_pending;
+  logic probe_steal;
+  logic [15:0] probe_addr;
+  logic [DataW-1:0] probe_wr_data;
+
+  assign probe_held = u_port.u_transparent.held_q;
+  assign probe_state = int'(u_port.u_transparent.state_q);
+  assign probe_first = u_port.u_transparent.first_go;
+  assign probe_invert = u_port.u_transparent.invert_go;
+  assign probe_second = u_port.u_transparent.second_go;
+  assign probe_restore = u_port.u_transparent.restore_go;
+  assign probe_read1_pending = (u_port.u_transparent.state_q == 3'd2);
+  assign probe_steal = u_port.u_transparent.steal_q;
+  assign probe_addr = 16'(u_port.u_transparent.addr_q);
+  assign probe_wr_data = u_port.u_transparent.eng_wr_data;
+
+  // RANDOM
+  int unsigned rng;
+
+  function automatic int unsigned rnd();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic logic [DataW-1:0] rnd_data();
+    logic [DataW-1:0] value;
+    for (int i = 0; i < int'(DataW); i += 16) value[i+:16] = 16'(rnd());
+    return value;
+  endfunction
+
+  // PHYSICAL PLACEMENT
+  // From the specification: row bits scrambled, word {row, mux select}, spare row k at words
+  // k x mux, and data bit i on IO i, or on IO i + 1 from the skipped IO up.
+  function automatic int unsigned phys_row(int unsigned addr);
+    int unsigned row;
+    int unsigned result;
+    row = addr / Mux;
+    result = row;
+    for (int i = 0; i < int'(SHAPE.scramble_bits); i++) begin
+      result[i] = row[SHAPE.row_perm[i]] ^ SHAPE.row_invert[i];
+    end
+    return result;
+  endfunction
+
+  function automatic int unsigned io_of(int unsigned data_bit);
+    if (REPAIR && (SpareCols > 0) && (data_bit >= SkipIo)) return data_bit + 1;
+    return data_bit;
+  endfunction
+
+  int unsigned repaired_row;  // physical row served by spare row 0
+  int unsigned cam_word;  // word held in CAM entry 0
+
+  function automatic bit in_spare_row(int unsigned addr);
+    return REPAIR && (SpareRows > 0) && (phys_row(addr) == repaired_row);
+  endfunction
+
+  function automatic bit in_cam(int unsigned addr);
+    return REPAIR && (SpareWords > 0) && (addr == cam_word);
+  endfunction
+
+  function automatic logic [DataW-1:0] backdoor(int unsigned addr);
+    logic [  IoW-1:0] io;
+    logic [DataW-1:0] value;
+    if (in_spare_row(addr)) io = u_spare.peek(addr % Mux);
+    else io = u_main.peek(phys_row(addr) * Mux + addr % Mux);
+    for (int i = 0; i < int'(DataW); i++) value[i] = io[io_of(i)];
+    return value;
+  endfunction
+
+  // REFERENCE
+  logic [DataW-1:0] ref_mem[Words];
+
+  function automatic logic [DataW-1:0] merge(logic [DataW-1:0] base, logic [DataW-1:0] data,
+                                             logic [MAX_BE_W-1:0] be);
+    logic [DataW-1:0] value;
+    value = base;
+    for (int i = 0; i < int'(DataW); i++) if (be[i/8]) value[i] = data[i];
+    return value;
+  endfunction
+
+  function automatic logic [31:0] fold(logic [DataW-1:0] word);
+    logic [31:0] value;
+    value = '0;
+    for (int i = 0; i < int'(DataW); i++) value[i%32] ^= word[i];
+    return value;
+  endfunction
+
+  function automatic logic [31:0] misr_step(logic [31:0] state, logic [31:0] data);
+    logic [31:0] next;
+    next = {state[30:0], 1'b0} ^ data;
+    if (state[31]) next ^= MisrPoly;
+    return next;
+  endfunction
+
+  // REQUESTS
+  // One request per port, held until taken, as the functional port requires.
+  logic rd_pend;
+  int unsigned rd_req_addr;
+  longint unsigned rd_present;
+  logic wr_pend;
+  int unsigned wr_req_addr;
+  logic [DataW-1:0] wr_req_data;
+  logic [MAX_BE_W-1:0] wr_req_be;
+  longint unsigned wr_present;
+  logic rd_taken;
+  logic wr_taken;
+
+  typedef struct {
+    longint unsigned due;
+    logic [DataW-1:0] data;
+    int unsigned addr;
+  } read_t;
+
+  read_t reads[$];
+  longint unsigned cycle;
+  int unsigned reads_checked;
+  int unsigned writes_taken;
+  int unsigned window_writes;
+  int unsigned window_reads;
+  int unsigned steal_cycles;
+  int unsigned passes_seen;
+  int unsigned wait_hist[4];
+  bit track_misr;
+  int unsigned misr_next_addr;
+  logic [31:0] misr_model;
+  logic [31:0] misr_done[$];
+  int unsigned word_tests;
+
+  // Window phases at which functional accesses to the held word were taken
+  typedef enum int {
+    PH_FIRST,
+    PH_FETCH,
+    PH_INVERT_WAIT,
+    PH_INVERT,
+    PH_SECOND_WAIT,
+    PH_SECOND,
+    PH_RESTORE_WAIT,
+    PH_RESTORE,
+    PH_COUNT
+  } phase_e;
+
+  int unsigned cover_wr[PH_COUNT];
+  int unsigned cover_rd[PH_COUNT];
+  int unsigned cover_rd_partial;
+
+  function automatic phase_e phase_now();
+    if (probe_first) return PH_FIRST;
+    if (probe_invert) return PH_INVERT;
+    if (probe_second) return PH_SECOND;
+    if (probe_restore) return PH_RESTORE;
+    case (int'(u_port.u_transparent.state_q))
+      3: return PH_FETCH;
+      4: return PH_INVERT_WAIT;
+      5: return PH_SECOND_WAIT;
+      default: return PH_RESTORE_WAIT;
+    endcase
+  endfunction
+
+  // Recent port history, printed with a wait error
+  string history[$];
+
+  task automatic show_history();
+    foreach (history[k]) $display("  %s", history[k]);
+  endtask
+
+  task automatic error(string text);
+    errors++;
+    if (errors < 20) $display("ERROR %s cycle %0d: %s", NAME, cycle, text);
+  endtask
+
+  // MONITOR
+  always @(posedge clk) begin
+    logic rd_go;
+    logic wr_go;
+    logic held_now;
+    rd_go = func_req.rd_valid && func_rsp.rd_ready;
+    wr_go = func_req.wr_valid && func_rsp.wr_ready;
+    held_now = probe_held || probe_first;
+    if (!rst_n) begin
+      reads.delete();
+      if (func_rsp.rd_ready || func_rsp.wr_ready || func_rsp.rd_valid)
+        error("port active in reset");
+    end else begin
+      if (!Dual && (func_rsp.rd_ready != func_rsp.wr_ready)) error("SP readies differ");
+      history.push_back($sformatf(
+                        "%0d rd %0d/%0d wr %0d/%0d steal %0d hold %0d state %0d usable %0d en %0d",
+                        cycle,
+                        func_req.rd_valid,
+                        func_rsp.rd_ready,
+                        func_req.wr_valid,
+                        func_rsp.wr_ready,
+                        probe_steal,
+                        u_port.rd_order_hold,
+                        u_port.u_transparent.state_q,
+                        u_port.usable,
+                        func_en
+                        ));
+      if (history.size() > 8) void'(history.pop_front());
+      if (probe_steal) steal_cycles++;
+
+      // Engine writes carry the reference value, inverted for the inverse write
+      if (probe_invert) begin
+        word_tests++;
+        if (probe_wr_data != ~ref_mem[probe_addr])
+          error($sformatf(
+                "inverse write of %0d carries %h, reference %h",
+                probe_addr,
+                probe_wr_data,
+                ref_mem[probe_addr]
+                ));
+        if (track_misr) begin
+          if (int'(probe_addr) != misr_next_addr)
+            error($sformatf("word %0d tested, expected %0d next", probe_addr, misr_next_addr));
+          misr_model = misr_step(misr_model, fold(~ref_mem[probe_addr]));
+          misr_next_addr = (int'(probe_addr) + 1) % Words;
+          if (int'(probe_addr) == Words - 1) begin
+            misr_done.push_back(misr_model);
+            misr_model = '0;
+          end
+        end
+      end
+      if (probe_restore && (probe_wr_data != ref_mem[probe_addr]))
+        error($sformatf(
+              "restore of %0d carries %h, reference %h",
+              probe_addr,
+              probe_wr_data,
+              ref_mem[probe_addr]
+              ));
+
+      // A functional write to the held word never reaches a macro in the window
+      if (held_now && mem_req.wr_en && !probe_invert && !probe_restore && !in_spare_row(
+              probe_addr
+          ) && (int'(mem_req.wr_addr) == phys_row(
+              probe_addr
+          ) * Mux + probe_addr % Mux))
+        error($sformatf("functional write reached held word %0d", probe_addr));
+      if (held_now && spare_req.wr_en && !probe_invert && !probe_restore && in_spare_row(
+              probe_addr
+          ) && (int'(spare_req.wr_addr) == probe_addr % Mux))
+        error($sformatf("functional write reached held word %0d in the spare row", probe_addr));
+
+      // 1R1W order: a same-word pair goes in the order presented, together when presented together
+      if (Dual && rd_pend && wr_pend && (rd_req_addr == wr_req_addr)) begin
+        if ((wr_present < rd_present) && rd_go)
+          error($sformatf("read of %0d taken with or before an older write", rd_req_addr));
+        if ((wr_present < rd_present) && rd_go) show_history();
+        if ((rd_present < wr_present) && wr_go && !rd_go)
+          error($sformatf("write of %0d taken before an older read", wr_req_addr));
+        if ((rd_present == wr_present) && (rd_go != wr_go))
+          error($sformatf("same-cycle read and write of %0d taken apart", rd_req_addr));
+      end
+
+      // Reads see the reference before this cycle's write
+      if (rd_go) begin
+        int unsigned waited;
+        waited = int'(cycle - rd_present);
+        if (waited > worst_wait) worst_wait = waited;
+        wait_hist[(waited>3)?3 : waited]++;
+        if (waited > 2) begin
+          error($sformatf("read of %0d waited %0d cycles", rd_req_addr, waited));
+          show_history();
+        end
+        reads.push_back('{due: cycle + Lat, data: ref_mem[rd_req_addr], addr: rd_req_addr});
+        if (probe_held && (rd_req_addr == int'(probe_addr))) begin
+          cover_rd[phase_now()]++;
+          window_reads++;
+          if (!u_port.u_transparent.full_q && (u_port.u_transparent.mask_q != '0))
+            cover_rd_partial++;
+        end
+        rd_taken <= 1'b1;
+      end
+      if (wr_go) begin
+        int unsigned waited;
+        waited = int'(cycle - wr_present);
+        if (waited > worst_wait) worst_wait = waited;
+        wait_hist[(waited>3)?3 : waited]++;
+        if (waited > 2) error($sformatf("write of %0d waited %0d cycles", wr_req_addr, waited));
+        if (held_now && (wr_req_addr == int'(probe_addr))) begin
+          cover_wr[phase_now()]++;
+          window_writes++;
+        end
+        ref_mem[wr_req_addr] = merge(ref_mem[wr_req_addr], wr_req_data, wr_req_be);
+        writes_taken++;
+        wr_taken <= 1'b1;
+      end
+
+      // Read data returns exactly after the macro latency
+      if (func_rsp.rd_valid) begin
+        if (reads.size() == 0) begin
+          error("read data with no read outstanding");
+        end else begin
+          read_t expect_read;
+          expect_read = reads.pop_front();
+          if (expect_read.due != cycle)
+            error($sformatf(
+                  "read of %0d returned at %0d, due %0d", expect_read.addr, cycle, expect_read.due
+                  ));
+          if (func_rsp.rd_data != MAX_DATA_W'(expect_read.data))
+            error($sformatf(
+                  "read of %0d gave %h, expected %h",
+                  expect_read.addr,
+                  func_rsp.rd_data,
+                  expect_read.data
+                  ));
+          reads_checked++;
+        end
+      end
+      if ((reads.size() != 0) && (reads[0].due < cycle)) begin
+        error($sformatf("read of %0d due at %0d never returned", reads[0].addr, reads[0].due));
+        void'(reads.pop_front());
+      end
+
+      if (online_pass) begin
+        passes_seen++;
+        if (track_misr) begin
+          if (misr_done.size() == 0) begin
+            error("pass ended before the model saw the last word");
+          end else begin
+            logic [31:0] expect_sig;
+            expect_sig = misr_done.pop_front();
+            if (online_misr_exp != expect_sig)
+              error($sformatf("expected signature %h, model %h", online_misr_exp, expect_sig));
+          end
+        end
+      end
+    end
+    cycle++;
+  end
+
+  // DRIVER
+  task automatic drive();
+    func_req = '0;
+    func_req.rd_valid = rd_pend;
+    func_req.rd_addr = 16'(rd_req_addr);
+    func_req.wr_valid = wr_pend;
+    func_req.wr_addr = 16'(wr_req_addr);
+    func_req.wr_data = MAX_DATA_W'(wr_req_data);
+    func_req.wr_be = wr_req_be;
+    // Bits above the shape's width carry noise
+    func_req.rd_addr[15] = func_req.rd_addr[15] | ((Words <= 32768) && rnd() [0]);
+    func_req.wr_addr[15] = func_req.wr_addr[15] | ((Words <= 32768) && rnd() [0]);
+    if (DataW < MAX_DATA_W) func_req.wr_data[MAX_DATA_W-1] = rnd() [1];
+  endtask
+
+  // Address for random traffic: the held word and its neighbours, a hot set, or anywhere
+  function automatic int unsigned pick_addr();
+    int unsigned roll;
+    roll = rnd() % 100;
+    if (roll < 25) return int'(probe_addr);
+    if (roll < 45) return (int'(probe_addr) + (rnd() % 3)) % Words;
+    if (roll < 65) return (rnd() % 4) * (Words / 4) + 1;
+    return rnd() % Words;
+  endfunction
+
+  function automatic logic [MAX_BE_W-1:0] pick_be();
+    int unsigned roll;
+    roll = rnd() % 10;
+    if (roll == 0) return '0;
+    if (roll < 4) return '1;
+    return MAX_BE_W'(rnd());
+  endfunction
+
+  task automatic new_read(int unsigned addr);
+    rd_pend = 1'b1;
+    rd_req_addr = addr;
+    rd_present = cycle;
+  endtask
+
+  task automatic new_write(int unsigned addr, logic [DataW-1:0] data, logic [MAX_BE_W-1:0] be);
+    wr_pend = 1'b1;
+    wr_req_addr = addr;
+    wr_req_data = data;
+    wr_req_be = be;
+    wr_present = cycle;
+  endtask
+
+  // One cycle: retire what was taken, add random requests at the given load, drive.
+  task automatic step(int unsigned load);
+    @(negedge clk);
+    if (rd_taken) rd_pend = 1'b0;
+    if (wr_taken) wr_pend = 1'b0;
+    rd_taken = 1'b0;
+    wr_taken = 1'b0;
+    if (load > 0) begin
+      if (Dual) begin
+        if (!rd_pend && (rnd() % 100 < load)) new_read(pick_addr());
+        if (!wr_pend && (rnd() % 100 < load)) new_write(pick_addr(), rnd_data(), pick_be());
+      end else if (!rd_pend && !wr_pend && (rnd() % 100 < load)) begin
+        if (rnd() % 2 == 0) new_read(pick_addr());
+        else new_write(pick_addr(), rnd_data(), pick_be());
+      end
+    end
+    drive();
+  endtask
+
+  task automatic settle();
+    int unsigned guard;
+    guard = 0;
+    while ((rd_pend || wr_pend || rd_taken || wr_taken) && guard < 20) begin
+      step(0);
+      guard++;
+    end
+    repeat (Lat + 2) step(0);
+    if (rd_pend || wr_pend) error("requests never taken");
+    if (reads.size() != 0) error("reads outstanding after settling");
+  endtask
+
+  task automatic online_set(logic enable, int unsigned rate, int unsigned threshold);
+    step(0);
+    online.enable = enable;
+    online.rate = 16'(rate);
+    online.steal_threshold = 8'(threshold);
+    mode = enable ? MODE_ONLINE : MODE_FUNC;
+  endtask
+
+  task automatic online_stop();
+    int unsigned guard;
+    online_set(1'b0, online.rate, online.steal_threshold);
+    guard = 0;
+    while (online_busy && guard < 2000) begin
+      step(0);
+      guard++;
+    end
+    if (online_busy) error("online test never released the port");
+  endtask
+
+  // Wait until the engine's next first read is pending with the port idle.
+  task automatic sync_first_read();
+    int unsigned guard;
+    guard = 0;
+    while (!(probe_read1_pending && !rd_pend && !wr_pend) && guard < 5000) begin
+      step(0);
+      guard++;
+    end
+    if (guard >= 5000) error("engine never reached a first read");
+  endtask
+
+  task automatic check_clean(string what);
+    if (online_err || online_err_valid)
+      error($sformatf("%s: online error at %0d without a fault", what, online_err_addr));
+  endtask
+
+  // Every word read back through the functional port, and placed where the repair puts it
+  task automatic read_back(string what);
+    for (int a = 0; a < int'(Words); a++) begin
+      step(0);
+      new_read(a);
+      drive();
+      while (rd_pend && !rd_taken) step(0);
+    end
+    settle();
+    for (int a = 0; a < int'(Words); a++) begin
+      if (!in_cam(a) && (backdoor(a) != ref_mem[a]))
+        error($sformatf("%s: word %0d holds %h, reference %h", what, a, backdoor(a), ref_mem[a]));
+    end
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    online.enable = 1'b0;
+    rd_pend = 1'b0;
+    wr_pend = 1'b0;
+    rd_taken = 1'b0;
+    wr_taken = 1'b0;
+    drive();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (func_rsp.rd_ready || func_rsp.wr_ready) error("ready high in the first cycle after reset");
+  endtask
+
+  // Functional writes of every word, with the online test off
+  task automatic fill_words();
+    for (int a = 0; a < int'(Words); a++) begin
+      step(0);
+      new_write(a, rnd_data(), '1);
+      drive();
+      while (wr_pend && !wr_taken) step(0);
+    end
+    settle();
+  endtask
+
+  // Random traffic with the online test running
+  task automatic traffic(int unsigned cycles, int unsigned load, int unsigned rate,
+                         int unsigned threshold, string what);
+    int unsigned passes_before;
+    int unsigned reads_before;
+    passes_before = passes_seen;
+    reads_before = reads_checked;
+    track_misr = 1'b1;
+    misr_model = '0;
+    misr_next_addr = 0;
+    misr_done.delete();
+    online_set(1'b1, rate, threshold);
+    repeat (cycles) step(load);
+    online_stop();
+    settle();
+    track_misr = 1'b0;
+    check_clean(what);
+    if (online_misr_exp != online_misr_obs) error($sformatf("%s: signatures differ", what));
+    $display("%s: %s: %0d passes, %0d reads checked, %0d steal cycles", NAME, what,
+             passes_seen - passes_before, reads_checked - reads_before, steal_cycles);
+    if (passes_seen - passes_before < 2) error($sformatf("%s: fewer than two passes", what));
+  endtask
+
+  // WINDOW CASES
+  // After the first read becomes pending, present accesses to the held word at an offset.
+  // Kind 0: write, 1: read, 2: write and read together (1R1W), 3: write then read next cycle,
+  // 4: read then write next cycle (1R1W).
+  task automatic window_case(int unsigned offset, int unsigned kind);
+    int unsigned addr;
+    sync_first_read();
+    repeat (offset) step(0);
+    addr = int'(probe_addr);
+    case (kind)
+      0: new_write(addr, rnd_data(), pick_be());
+      1: new_read(addr);
+      2: begin
+        new_write(addr, rnd_data(), pick_be());
+        if (Dual) new_read(addr);
+      end
+      3: new_write(addr, rnd_data(), pick_be());
+      default: new_read(addr);
+    endcase
+    drive();
+    if (kind >= 3) begin
+      step(0);
+      if (kind == 3) begin
+        if (Dual || !wr_pend) new_read(addr);
+      end else if (Dual || !rd_pend) begin
+        new_write(addr, rnd_data(), pick_be());
+      end
+      drive();
+    end
+    settle();
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int unsigned addr;
+    int unsigned bit_index;
+    logic [IoW-1:0] value;
+    logic [31:0] disturbed;
+    int unsigned seed;
+
+    seed = SEED;
+    if ($value$plusargs("seed=%d", seed)) seed = seed * 131 + SEED;
+    $display("%s: seed %0d", NAME, seed);
+    rng = seed * 32'h2545_F491 + 7;
+    done = 1'b0;
+    errors = 0;
+    worst_wait = 0;
+    cycle = 0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    mode = MODE_FUNC;
+    func_en = 1'b0;
+    repair_hold = 1'b0;
+    online = '0;
+    spare_row_valid = '0;
+    spare_row_addr = '0;
+    io_rd_shift = '0;
+    io_wr_shift = '0;
+    cam_valid = '0;
+    cam_addr = '0;
+    rd_pend = 1'b0;
+    wr_pend = 1'b0;
+    rd_taken = 1'b0;
+    wr_taken = 1'b0;
+    track_misr = 1'b0;
+    misr_model = '0;
+    misr_next_addr = 0;
+    func_req = '0;
+    for (int p = 0; p < PH_COUNT; p++) begin
+      cover_wr[p] = 0;
+      cover_rd[p] = 0;
+    end
+    cover_rd_partial = 0;
+    for (int k = 0; k < 4; k++) wait_hist[k] = 0;
+    u_main.fill(SEED);
+    u_spare.fill(SEED + 1);
+
+    // Repair state: spare row 0, one skipped IO, CAM entry 0
+    repaired_row = phys_row(Words / 2 + 3);
+    cam_word = 9;
+    if (REPAIR) begin
+      if (SpareRows > 0) begin
+        spare_row_valid[0] = 1'b1;
+        spare_row_addr[0]  = MAX_ROW_W'(repaired_row);
+      end
+      if (SpareCols > 0) begin
+        for (int i = 0; i < int'(DataW); i++) io_rd_shift[i] = ShiftW'(i >= SkipIo ? 1 : 0);
+        for (int p = 0; p < int'(IoW); p++) io_wr_shift[p] = ShiftW'(p > SkipIo ? 1 : 0);
+      end
+      if (SpareWords > 0) begin
+        cam_valid[0] = 1'b1;
+        cam_addr[0]  = MAX_WORD_ADDR_W'(cam_word);
+      end
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    func_en = 1'b1;
+
+    // Faults that the repair hides: the replaced row, the skipped IO and the CAM word
+    if (REPAIR) begin
+      for (int c = 0; c < int'(Mux); c++) begin
+        if (SpareRows > 0) u_main.stick(repaired_row * Mux + c, 0, 1'b1);
+      end
+      for (int a = 0; a < int'(Words); a++) begin
+        if (SpareCols > 0) u_main.stick(phys_row(a) * Mux + a % Mux, SkipIo, 1'b0);
+      end
+      if (SpareWords > 0) u_main.stick(phys_row(cam_word) * Mux + cam_word % Mux, 1, 1'b1);
+    end
+
+    fill_words();
+    read_back("fill");
+
+    // Random traffic at 90% with the online test at its highest rate, then a slower setting
+    traffic(CYCLES, 90, 0, 0, "rate 0 threshold 0");
+    read_back("after rate 0");
+    traffic(CYCLES / 4, 90, 3, 2, "rate 3 threshold 2");
+    traffic(CYCLES / 4, 60, 0, 6, "rate 0 threshold 6 at 60%");
+    read_back("after mixed rates");
+
+    // Every cycle of the window, with stealing and with idle slots only
+    for (int threshold = 0; threshold < 2; threshold++) begin
+      online_set(1'b1, 6, threshold == 0 ? 0 : 255);
+      for (int offset = 0; offset < int'(Lat) + 7; offset++) begin
+        for (int kind = 0; kind < 5; kind++) window_case(offset, kind);
+      end
+      online_stop();
+      settle();
+    end
+    check_clean("window cases");
+    read_back("after window cases");
+    begin
+      string line;
+      line = "";
+      for (int p = 0; p < PH_COUNT; p++)
+      line = {line, $sformatf(" %s %0d/%0d", phase_e'(p), cover_wr[p], cover_rd[p])};
+      $display("%s: held-word writes/reads by window phase:%s, partial reads %0d", NAME, line,
+               cover_rd_partial);
+    end
+    if (cover_wr[PH_FETCH] == 0 || cover_rd[PH_FETCH] == 0) error("no access in the read flight");
+    if (cover_wr[PH_INVERT_WAIT] + cover_wr[PH_SECOND_WAIT] + cover_wr[PH_RESTORE_WAIT] == 0)
+      error("no write merged after the save register filled");
+    if ((Dual || Lat > 1) && cover_rd_partial == 0) error("no read of a partly written held word");
+    if (Dual) begin
+      if (cover_wr[PH_FIRST] == 0) error("no write in the first-read cycle");
+      if (cover_wr[PH_SECOND] == 0) error("no write in the second-read cycle");
+      if (cover_rd[PH_INVERT] == 0) error("no read in the inverse-write cycle");
+      if (cover_rd[PH_RESTORE] == 0) error("no read in the restore cycle");
+    end
+
+    // 1R1W order under steals: write then read, read then write, and together, one word
+    if (Dual) begin
+      online_set(1'b1, 0, 0);
+      for (int n = 0; n < 300; n++) begin
+        addr = int'(probe_addr);
+        step(0);
+        case (n % 3)
+          0: begin
+            if (!wr_pend) new_write(addr, rnd_data(), pick_be());
+            drive();
+            step(0);
+            if (!rd_pend) new_read(addr);
+          end
+          1: begin
+            if (!rd_pend) new_read(addr);
+            drive();
+            step(0);
+            if (!wr_pend) new_write(addr, rnd_data(), pick_be());
+          end
+          default: begin
+            if (!rd_pend && !wr_pend) begin
+              new_read(addr);
+              new_write(addr, rnd_data(), pick_be());
+            end
+          end
+        endcase
+        drive();
+        repeat (rnd() % 3) step(0);
+      end
+      online_stop();
+      settle();
+      check_clean("1R1W order");
+    end
+
+    // 1R1W order after the last steal of a stopped engine: a write stolen by the restore, then a
+    // read of the same word in the first cycle after the walk has ended
+    if (Dual) begin
+      int unsigned hits;
+      hits = 0;
+      for (int n = 0; n < 12; n++) begin
+        int unsigned guard;
+        online_set(1'b1, 0, 0);
+        guard = 0;
+        while (!(probe_held && (probe_state == 5)) && guard < 2000) begin
+          step(0);
+          guard++;
+        end
+        online_set(1'b0, 0, 0);
+        guard = 0;
+        while ((probe_state != 6) && guard < 20) begin
+          step(0);
+          guard++;
+        end
+        addr = int'(probe_addr);
+        if ((probe_state == 6) && !probe_steal) begin
+          new_write((addr + 1) % Words, rnd_data(), pick_be());
+          drive();
+          step(0);
+        end
+        if ((probe_state == 6) && probe_steal) begin
+          hits++;
+          new_write(addr, rnd_data(), pick_be());
+          drive();
+          step(0);
+          new_read(addr);
+          drive();
+        end
+        settle();
+      end
+      if (hits == 0) error("no write stolen by a final restore");
+      check_clean("order after the last steal");
+    end
+
+    // Stop in the middle of a window: the held word finishes, then the port is released
+    for (int n = 0; n < 40; n++) begin
+      int unsigned guard;
+      online_set(1'b1, 0, n % 2 == 0 ? 0 : 255);
+      guard = 0;
+      while (!(probe_held && (probe_state == 3 + (n % 4))) && guard < 4000) begin
+        step(90);
+        guard++;
+      end
+      if (!probe_held) error("no window to stop in");
+      online_set(1'b0, 0, 0);
+      guard = 0;
+      while (online_busy && guard < 100) begin
+        step(90);
+        guard++;
+      end
+      if (online_busy || probe_held) error("stopped engine kept the word");
+      repeat (20) begin
+        step(90);
+        if (probe_first) error("first read after the stop");
+      end
+      settle();
+    end
+    // Stop early in the last word's window, so its check leaves the pipeline after the walk has
+    // ended: the pass that the stop completes keeps its signature
+    for (int n = 0; n < 2; n++) begin
+      int unsigned guard;
+      int unsigned passes_before;
+      passes_before = passes_seen;
+      track_misr = 1'b1;
+      misr_model = '0;
+      misr_next_addr = 0;
+      misr_done.delete();
+      online_set(1'b1, 0, 0);
+      guard = 0;
+      while (!(probe_held && (int'(probe_addr) == Words - 1) && (probe_state == 3 + n)) &&
+             guard < Words * 40) begin
+        step(0);
+        guard++;
+      end
+      online_stop();
+      settle();
+      track_misr = 1'b0;
+      if (passes_seen != passes_before + 1) error("stop in the last word lost its pass");
+      if (misr_done.size() != 0) error("pass signature never reported");
+    end
+    read_back("after stops");
+    check_clean("stops");
+
+    // Full read-back and physical placement after everything above
+    if (u_main.errors + u_spare.errors != 0) error("macro model errors");
+
+    // Signature mismatch with no word error: the observed signature is disturbed mid-pass
+    online_set(1'b1, 0, 0);
+    repeat (Words * 3) step(0);
+    step(0);
+    disturbed = ~u_port.u_transparent.acc_obs_q;
+    force u_port.u_transparent.acc_obs_q = disturbed;
+    step(0);
+    release u_port.u_transparent.acc_obs_q;
+    begin
+      int unsigned guard;
+      guard = 0;
+      while (!online_err_valid && guard < Words * 24) begin
+        step(0);
+        guard++;
+      end
+    end
+    if (!online_err || !online_err_valid || (int'(online_err_addr) != Words))
+      error($sformatf(
+            "signature mismatch: error %0d valid %0d address %0d",
+            online_err,
+            online_err_valid,
+            online_err_addr
+            ));
+    if (online_misr_exp == online_misr_obs) error("disturbed pass shows equal signatures");
+    online_stop();
+    settle();
+    if (!online_err) error("error flag cleared by the stop");
+
+    // Stuck cell: found at its word, flagged as the first error; the restart clears the flag
+    online_set(1'b1, 0, 0);
+    step(0);
+    check_clean("restart");
+    addr = Words - 5;
+    while (in_spare_row(addr) || in_cam(addr)) addr--;
+    bit_index = rnd() % DataW;
+    value = u_main.peek(phys_row(addr) * Mux + addr % Mux);
+    u_main.stick(phys_row(addr) * Mux + addr % Mux, io_of(bit_index), value[io_of(bit_index)]);
+    repeat (Words * 24) step(0);
+    if (!online_err_valid || (int'(online_err_addr) != addr))
+      error($sformatf(
+            "stuck cell at %0d bit %0d: error valid %0d address %0d",
+            addr,
+            bit_index,
+            online_err_valid,
+            online_err_addr
+            ));
+    if (online_misr_exp == online_misr_obs) error("faulty pass shows equal signatures");
+    online_stop();
+    settle();
+    $display("%s: stuck cell at word %0d bit %0d reported at %0d", NAME, addr, bit_index,
+             online_err_addr);
+
+    // Reset in the middle of traffic and a window, then an access in the first cycle after it
+    u_main.clear_faults();
+    if (REPAIR) begin
+      if (SpareCols > 0)
+        for (int a = 0; a < int'(Words); a++)
+        u_main.stick(phys_row(a) * Mux + a % Mux, SkipIo, 1'b0);
+    end
+    online_set(1'b1, 0, 0);
+    repeat (Words) step(90);
+    do_reset();
+    online_set(1'b0, 0, 0);
+    step(0);
+    new_write(0, rnd_data(), '1);
+    drive();
+    settle();
+    fill_words();
+    traffic(CYCLES / 8, 90, 0, 0, "after reset");
+    read_back("final");
+
+    $display(
+        "%s: worst wait %0d, waits 0/1/2/3+ %0d/%0d/%0d/%0d, %0d word tests, %0d reads, %0d writes",
+        NAME, worst_wait, wait_hist[0], wait_hist[1], wait_hist[2], wait_hist[3], word_tests,
+        reads_checked, writes_taken);
+    $display("%s: %0d window writes and %0d window reads of the held word, %0d errors", NAME,
+             window_writes, window_reads, errors);
+    done = 1'b1;
+  end
+
+endmodule

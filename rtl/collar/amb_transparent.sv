@@ -1,0 +1,492 @@
+// Online transparent word test of one collar: walk, save register, write merge and signatures.
+module amb_transparent
+  import amb_pkg::*;
+#(
+    parameter  amb_shape_t  SHAPE = make_shape(64, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0),
+    localparam int unsigned DataW = int'(SHAPE.data_bits),
+    localparam int unsigned BeW   = shape_be_w(SHAPE),
+    localparam int unsigned AddrW = shape_addr_w(SHAPE)
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // Control
+    input  amb_online_ctl_t                      online,
+    input  logic                                 usable,         // no test access or repair apply
+    // Functional requests the port would take, and what it took
+    input  logic                                 rd_want,
+    input  logic            [         AddrW-1:0] rd_addr,
+    input  logic                                 rd_accept,
+    input  logic                                 wr_want,
+    input  logic            [         AddrW-1:0] wr_addr,
+    input  logic            [         DataW-1:0] wr_data,
+    input  logic            [           BeW-1:0] wr_be,
+    input  logic                                 wr_accept,
+    output logic                                 steal,          // both functional readies low
+    output logic                                 rd_order_hold,  // read waits for an older write
+    // Held word
+    output logic                                 wr_held_hit,    // write merged, kept off the macro
+    output logic                                 rd_held_hit,
+    output logic            [           BeW-1:0] rd_snap_mask,
+    output logic            [         DataW-1:0] rd_snap_data,
+    // Engine accesses
+    output logic                                 eng_rd_go,
+    output logic                                 eng_rd_first,
+    output logic                                 eng_wr_go,
+    output logic            [         AddrW-1:0] eng_addr,
+    output logic            [         DataW-1:0] eng_wr_data,
+    // Read returns, repaired data bits
+    input  logic                                 first_ret,
+    input  logic                                 second_ret,
+    input  logic            [         DataW-1:0] ret_data,
+    // Status
+    output logic                                 busy,
+    output logic                                 err,
+    output logic                                 pass,
+    output logic            [              15:0] passes,
+    output logic                                 err_valid,
+    output logic            [MAX_RAW_ADDR_W-1:0] err_addr,
+    output logic            [              31:0] misr_exp,
+    output logic            [              31:0] misr_obs
+);
+
+  localparam int unsigned Depth = int'(SHAPE.words);
+  localparam int unsigned Lat = int'(SHAPE.read_lat);
+  localparam bit Dual = (SHAPE.port == PORT_1R1W);
+  localparam int unsigned Slices = (DataW + 31) / 32;
+  localparam logic [31:0] MisrPoly = 32'h0040_0007;  // x^32 + x^22 + x^2 + x + 1
+  localparam logic [AddrW-1:0] LastAddr = AddrW'(Depth - 1);
+  // Longest window with the port usable: fetch, then three accesses that each wait out the
+  // largest threshold and a two-cycle steal gap
+  localparam int unsigned WindowMax = Lat + 3 * (255 + 4) + 2;
+  localparam int unsigned WindowW = clog2u(WindowMax + 1);
+
+  typedef enum logic [2:0] {
+    ST_IDLE    = 3'd0,
+    ST_GAP     = 3'd1,
+    ST_READ1   = 3'd2,
+    ST_FETCH   = 3'd3,
+    ST_INVERT  = 3'd4,
+    ST_READ2   = 3'd5,
+    ST_RESTORE = 3'd6
+  } state_e;
+
+  function automatic logic [DataW-1:0] byte_bits(input logic [BeW-1:0] be);
+    logic [DataW-1:0] bits;
+    for (int i = 0; i < int'(DataW); i++) bits[i] = be[i/8];
+    return bits;
+  endfunction
+
+  function automatic logic [DataW-1:0] merge(
+      input logic [DataW-1:0] base, input logic [DataW-1:0] data, input logic [BeW-1:0] be);
+    return (base & ~byte_bits(be)) | (data & byte_bits(be));
+  endfunction
+
+  function automatic logic [31:0] fold(input logic [DataW-1:0] word);
+    logic [Slices*32-1:0] wide;
+    logic [31:0] value;
+    wide  = (Slices * 32)'(word);
+    value = '0;
+    for (int k = 0; k < int'(Slices); k++) value ^= wide[32*k+:32];
+    return value;
+  endfunction
+
+  function automatic logic [31:0] misr_step(input logic [31:0] state, input logic [31:0] data);
+    return {state[30:0], 1'b0} ^ (state[31] ? MisrPoly : 32'h0) ^ data;
+  endfunction
+
+  state_e state_q;
+  state_e state_d;
+  logic en_q;
+  logic [15:0] gap_q;
+  logic [7:0] wait_q;
+  logic [7:0] wait_d;
+  logic steal_q;
+  logic steal_d;
+  logic [1:0] burst_q;
+  logic [1:0] burst_d;
+  logic held_q;
+  logic held_d;
+  logic [AddrW-1:0] addr_q;
+  logic [DataW-1:0] save_q;
+  logic [DataW-1:0] save_d;
+  logic [BeW-1:0] mask_q;
+  logic [BeW-1:0] mask_d;
+  logic full_q;
+  logic full_d;
+  logic [DataW-1:0] inv_q;
+  logic [AddrW-1:0] second_addr_q;
+  logic second_last_q;
+  logic second_wait_q;
+  logic [WindowW-1:0] window_q;
+
+  logic rd_pend;
+  logic wr_pend;
+  logic pend_d;
+  logic rd_idle;
+  logic wr_idle;
+  logic first_go;
+  logic second_go;
+  logic invert_go;
+  logic restore_go;
+  logic wr_merge;
+  logic waiting;
+  logic permit;
+  logic pipe_busy;
+
+  logic check_valid_q;
+  logic [DataW-1:0] check_data_q;
+  logic [DataW-1:0] check_exp_q;
+  logic [AddrW-1:0] check_addr_q;
+  logic check_last_q;
+  logic [31:0] acc_exp_q;
+  logic [31:0] acc_obs_q;
+  logic [31:0] acc_exp_d;
+  logic [31:0] acc_obs_d;
+  logic end_valid_q;
+  logic [31:0] end_exp_q;
+  logic [31:0] end_obs_q;
+  logic word_fail;
+  logic misr_fail;
+  logic rise;
+  logic walk_start;
+
+  // ISSUE
+  // A pending access takes an idle slot at once, or the port when the steal flop says so.
+  // On an SP port a slot is idle only when neither functional request is presented.
+  assign rd_pend = (state_q == ST_READ1) || (state_q == ST_READ2);
+  assign wr_pend = (state_q == ST_INVERT) || (state_q == ST_RESTORE);
+
+  if (Dual) begin : g_dual_idle
+    assign rd_idle = !rd_want;
+    assign wr_idle = !wr_want;
+  end else begin : g_sp_idle
+    assign rd_idle = !rd_want && !wr_want;
+    assign wr_idle = !rd_want && !wr_want;
+  end
+
+  assign eng_rd_go = rd_pend && usable && (steal_q || rd_idle);
+  assign eng_wr_go = wr_pend && usable && (steal_q || wr_idle);
+  assign eng_rd_first = (state_q == ST_READ1);
+  assign first_go = eng_rd_go && (state_q == ST_READ1);
+  assign second_go = eng_rd_go && (state_q == ST_READ2);
+  assign invert_go = eng_wr_go && (state_q == ST_INVERT);
+  assign restore_go = eng_wr_go && (state_q == ST_RESTORE);
+  assign eng_addr = addr_q;
+  assign eng_wr_data = (state_q == ST_INVERT) ? ~save_q : save_q;
+  assign pipe_busy = second_wait_q || check_valid_q || end_valid_q;
+
+  // WORD TEST SEQUENCE
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (online.enable && !pipe_busy) state_d = (online.rate == '0) ? ST_READ1 : ST_GAP;
+      end
+      ST_GAP: begin
+        if (!online.enable) state_d = ST_IDLE;
+        else if (gap_q <= 16'd1) state_d = ST_READ1;
+      end
+      ST_READ1: begin
+        if (first_go) state_d = ST_FETCH;
+        else if (!online.enable) state_d = ST_IDLE;
+      end
+      ST_FETCH: begin
+        if (first_ret) state_d = ST_INVERT;
+      end
+      ST_INVERT: begin
+        if (invert_go) state_d = ST_READ2;
+      end
+      ST_READ2: begin
+        if (second_go) state_d = ST_RESTORE;
+      end
+      ST_RESTORE: begin
+        if (restore_go) begin
+          if (!online.enable) state_d = ST_IDLE;
+          else state_d = (online.rate == '0) ? ST_READ1 : ST_GAP;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      en_q <= 1'b0;
+      gap_q <= '0;
+      addr_q <= '0;
+      held_q <= 1'b0;
+      inv_q <= '0;
+      second_addr_q <= '0;
+      second_last_q <= 1'b0;
+      second_wait_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      en_q <= online.enable;
+      held_q <= held_d;
+      if (state_d == ST_GAP && state_q != ST_GAP) gap_q <= online.rate;
+      else if (state_q == ST_GAP) gap_q <= gap_q - 16'd1;
+      if (state_q == ST_IDLE) addr_q <= '0;
+      else if (restore_go) addr_q <= (addr_q == LastAddr) ? '0 : addr_q + 1'b1;
+      if (invert_go) inv_q <= ~save_q;
+      if (second_go) begin
+        second_addr_q <= addr_q;
+        second_last_q <= (addr_q == LastAddr);
+      end
+      if (second_go) second_wait_q <= 1'b1;
+      else if (second_ret) second_wait_q <= 1'b0;
+    end
+  end
+
+  // The hold runs from the cycle of the first read through the cycle of the restore.
+  always_comb begin
+    held_d = held_q;
+    if (first_go) held_d = 1'b1;
+    if (restore_go) held_d = 1'b0;
+  end
+
+  // PORT SHARING
+  // A steal closes both functional ports for one cycle. A burst is at most two cycles, and a new
+  // one starts only when no functional access was left waiting, so every wait ends within two
+  // cycles. The decision is a flop, so ready never depends on a request in the same cycle.
+  assign steal = steal_q;
+  assign waiting = (rd_want && !rd_accept) || (wr_want && !wr_accept);
+  assign burst_d = steal_q ? ((burst_q == 2'd2) ? 2'd2 : burst_q + 2'd1) : 2'd0;
+  assign permit = (burst_d == 2'd1) || ((burst_d == 2'd0) && !waiting);
+  assign pend_d = (state_d == ST_READ1) || (state_d == ST_READ2) || (state_d == ST_INVERT) ||
+      (state_d == ST_RESTORE);
+
+  always_comb begin
+    wait_d = wait_q;
+    if (eng_rd_go || eng_wr_go || !(rd_pend || wr_pend)) wait_d = '0;
+    else if (usable && (wait_q != '1)) wait_d = wait_q + 8'd1;
+  end
+
+  assign steal_d = pend_d && permit && (wait_d >= online.steal_threshold);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q  <= '0;
+      steal_q <= 1'b0;
+      burst_q <= '0;
+    end else begin
+      wait_q  <= wait_d;
+      steal_q <= steal_d;
+      burst_q <= burst_d;
+    end
+  end
+
+  // 1R1W ORDER
+  // A read presented after a write that is still waiting is held until that write is taken, so a
+  // same-word pair is never taken against the presented order. A pair presented together goes
+  // together (read first at the macro). Only a steal leaves a write waiting, so the hold never
+  // acts while the online test is off, and it still covers the cycle after a final steal.
+  if (Dual) begin : g_order
+    logic rd_wait_q;
+    logic wr_wait_q;
+    logic wr_first_q;
+
+    assign rd_order_hold = wr_wait_q && (!rd_wait_q || wr_first_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_wait_q  <= 1'b0;
+        wr_wait_q  <= 1'b0;
+        wr_first_q <= 1'b0;
+      end else begin
+        rd_wait_q <= rd_want && !rd_accept;
+        wr_wait_q <= wr_want && !wr_accept;
+        wr_first_q <= (wr_want && !wr_accept) && (rd_want && !rd_accept) && wr_wait_q &&
+            (!rd_wait_q || wr_first_q);
+      end
+    end
+  end else begin : g_no_order
+    assign rd_order_hold = 1'b0;
+  end
+
+  // SAVE REGISTER
+  // Functional writes to the held word merge here in the order taken. The first read's data
+  // fills only the bytes no write has touched since the window opened.
+  assign wr_held_hit = (held_q || first_go) && (wr_addr == addr_q);
+  assign wr_merge = wr_accept && wr_held_hit;
+  assign rd_held_hit = held_q && (rd_addr == addr_q);
+  assign rd_snap_mask = full_q ? '1 : mask_q;
+  assign rd_snap_data = save_q;
+
+  always_comb begin
+    logic [DataW-1:0] data;
+    logic [BeW-1:0] mask;
+    logic full;
+    data = first_go ? '0 : save_q;
+    mask = first_go ? '0 : mask_q;
+    full = first_go ? 1'b0 : full_q;
+    if (first_ret) begin
+      data = merge(ret_data, data, mask);
+      full = 1'b1;
+    end
+    if (wr_merge) begin
+      data = merge(data, wr_data, wr_be);
+      mask = mask | wr_be;
+    end
+    save_d = data;
+    mask_d = mask;
+    full_d = full;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      save_q <= '0;
+      mask_q <= '0;
+      full_q <= 1'b0;
+    end else begin
+      save_q <= save_d;
+      mask_q <= mask_d;
+      full_q <= full_d;
+    end
+  end
+
+  // CHECK
+  // The second read is registered, then compared with the inverse that was written and folded
+  // into the two signatures. The pass ends one stage later with the signature compare.
+
+  assign rise = online.enable && !en_q;
+  // A walk starts only once the last check has left the pipeline, so the pass that a stop
+  // completes keeps its signatures.
+  assign walk_start = (state_q == ST_IDLE) && (state_d != ST_IDLE);
+  assign acc_exp_d = misr_step(acc_exp_q, fold(check_exp_q));
+  assign acc_obs_d = misr_step(acc_obs_q, fold(check_data_q));
+  assign word_fail = check_valid_q && (check_data_q != check_exp_q);
+  assign misr_fail = end_valid_q && (end_exp_q != end_obs_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+      check_data_q <= '0;
+      check_exp_q <= '0;
+      check_addr_q <= '0;
+      check_last_q <= 1'b0;
+      acc_exp_q <= '0;
+      acc_obs_q <= '0;
+      end_valid_q <= 1'b0;
+      end_exp_q <= '0;
+      end_obs_q <= '0;
+    end else begin
+      check_valid_q <= second_ret;
+      if (second_ret) begin
+        check_data_q <= ret_data;
+        check_exp_q  <= inv_q;
+        check_addr_q <= second_addr_q;
+        check_last_q <= second_last_q;
+      end
+      end_valid_q <= check_valid_q && check_last_q;
+      if (walk_start) begin
+        acc_exp_q <= '0;
+        acc_obs_q <= '0;
+      end else if (check_valid_q) begin
+        acc_exp_q <= check_last_q ? '0 : acc_exp_d;
+        acc_obs_q <= check_last_q ? '0 : acc_obs_d;
+      end
+      if (check_valid_q && check_last_q) begin
+        end_exp_q <= acc_exp_d;
+        end_obs_q <= acc_obs_d;
+      end
+    end
+  end
+
+  // STATUS
+  // Counts, flags and signatures clear when the enable rises and hold after it falls.
+  logic err_q;
+  logic err_valid_q;
+  logic [MAX_RAW_ADDR_W-1:0] err_addr_q;
+  logic pass_q;
+  logic [15:0] passes_q;
+  logic [31:0] misr_exp_q;
+  logic [31:0] misr_obs_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_addr_q <= '0;
+      pass_q <= 1'b0;
+      passes_q <= '0;
+      misr_exp_q <= '0;
+      misr_obs_q <= '0;
+    end else if (rise) begin
+      err_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_addr_q <= '0;
+      pass_q <= 1'b0;
+      passes_q <= '0;
+      misr_exp_q <= '0;
+      misr_obs_q <= '0;
+    end else begin
+      pass_q <= end_valid_q;
+      if (end_valid_q) begin
+        misr_exp_q <= end_exp_q;
+        misr_obs_q <= end_obs_q;
+        if (passes_q != '1) passes_q <= passes_q + 16'd1;
+      end
+      if ((word_fail || misr_fail) && !err_valid_q) begin
+        err_q <= 1'b1;
+        err_valid_q <= 1'b1;
+        err_addr_q <= word_fail ? MAX_RAW_ADDR_W'(check_addr_q) : MAX_RAW_ADDR_W'(Depth);
+      end
+    end
+  end
+
+  assign busy = (state_q != ST_IDLE) || pipe_busy;
+  assign err = err_q;
+  assign pass = pass_q;
+  assign passes = passes_q;
+  assign err_valid = err_valid_q;
+  assign err_addr = err_addr_q;
+  assign misr_exp = misr_exp_q;
+  assign misr_obs = misr_obs_q;
+
+  // WINDOW LENGTH
+  // Cycles of the hold with the port usable, for the bounded restore check below.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_q <= '0;
+    else if (!held_d) window_q <= '0;
+    else if (usable && (window_q != '1)) window_q <= window_q + 1'b1;
+  end
+
+  // ASSERTIONS
+  logic merge_exact;
+
+  assign merge_exact = (save_d == merge(save_q, wr_data, wr_be)) && (mask_d == (mask_q | wr_be));
+
+  // Each property is a single expression, so the formal wrapper can reuse it as it stands.
+  // Checked at the clock edge, so a random state before the first reset is never judged.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // The hold ends only through its restore write
+      assert (!(held_q && !held_d) || restore_go);
+      // The restore and the inverse write carry the completed save register
+      assert (!(invert_go || restore_go) || full_q);
+      // A write merged outside the first read's return lands exactly on its enabled bytes
+      assert (!(wr_merge && !first_go && !first_ret) || merge_exact);
+      // A functional access never shares its port with an engine access
+      assert (!(eng_rd_go && rd_accept));
+      assert (!(eng_wr_go && wr_accept));
+      assert (Dual || !((eng_rd_go || eng_wr_go) && (rd_accept || wr_accept)));
+      assert (!(eng_rd_go && eng_wr_go));
+    end
+  end
+
+  // The reset also disables the assertions, which the linter counts as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk) disable iff (!rst_n) !(steal_q && !(rd_pend || wr_pend)));
+  assert property (@(posedge clk) disable iff (!rst_n) burst_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) window_q <= WindowW'(WindowMax));
+  assert property (@(posedge clk) disable iff (!rst_n) !(second_go && second_wait_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !(first_ret && state_q != ST_FETCH));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_go |-> (eng_wr_data == save_q) && held_q);
+  assert property (@(posedge clk) disable iff (!rst_n) held_q && !held_d |-> restore_go);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_merge && !first_go && !first_ret |-> merge_exact);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -39,6 +39,8 @@
 #define AMB_REG_ONLINE_MASK_LO     0x0D04u
 #define AMB_REG_ONLINE_MASK_HI     0x0D08u
 #define AMB_REG_ONLINE_STATUS      0x0D0Cu
+#define AMB_REG_FUSE_STATUS        0x0E00u
+#define AMB_REG_FUSE_CYCLES        0x0E04u
 #define AMB_REG_COLLAR_WINDOW(c, r) (0x4000u + 0x100u * (unsigned)(c) + 4u * (unsigned)(r))
 
 /* Limits */
@@ -50,6 +52,9 @@
 #define AMB_STORE_ELEMS            64u
 #define AMB_USER_PROGS             4u
 #define AMB_FIFO_HEAD_BITS_WORDS   5u
+#define AMB_MAX_SPARE_ROWS         4u
+#define AMB_MAX_SPARE_COLS         4u
+#define AMB_MAX_SPARE_WORDS        8u
 #define AMB_ID_VALUE               0x414D4201u
 
 /* Field helpers */
@@ -159,6 +164,8 @@
 #define AMB_COLLAR_GROUP_W         3u
 #define AMB_COLLAR_STATUS_DONE     (1u << 0)
 #define AMB_COLLAR_STATUS_FAIL     (1u << 1)
+#define AMB_COLLAR_STATUS_REPAIR_NEEDED  (1u << 2)
+#define AMB_COLLAR_STATUS_NOT_REPAIRABLE (1u << 3)
 
 /* SHAPE0 */
 #define AMB_SHAPE0_WORDS_POS       0u
@@ -258,12 +265,73 @@
 #define AMB_PROG_TABLE_LAST_POS    8u
 #define AMB_PROG_TABLE_LAST_W      5u
 
+/* ONLINE_CTRL */
+#define AMB_ONLINE_CTRL_RATE_POS       0u
+#define AMB_ONLINE_CTRL_RATE_W         16u
+#define AMB_ONLINE_CTRL_THRESHOLD_POS  16u
+#define AMB_ONLINE_CTRL_THRESHOLD_W    8u
+#define AMB_ONLINE_CTRL_RESET          0x00040010u
+
+/* ONLINE_STATUS */
+#define AMB_ONLINE_STATUS_ACTIVE           (1u << 0)
+#define AMB_ONLINE_STATUS_ERROR            (1u << 1)
+#define AMB_ONLINE_STATUS_FIRST_COLLAR_POS 2u
+#define AMB_ONLINE_STATUS_FIRST_COLLAR_W   6u
+#define AMB_ONLINE_STATUS_PASSES_POS       16u
+#define AMB_ONLINE_STATUS_PASSES_W         16u
+
+/* FUSE_STATUS */
+#define AMB_FUSE_STATUS_STATE_POS      0u
+#define AMB_FUSE_STATUS_STATE_W        2u
+#define AMB_FUSE_STATUS_BUSY           (1u << 2)
+#define AMB_FUSE_STATUS_PROGRAMMED     (1u << 3)
+#define AMB_FUSE_STATUS_ERROR_POS      4u
+#define AMB_FUSE_STATUS_ERROR_W        4u
+#define AMB_FUSE_STATUS_RECORDS_POS    16u
+#define AMB_FUSE_STATUS_RECORDS_W      10u
+
+/* Fuse error codes (FUSE_STATUS error field) */
+#define AMB_FUSE_ERR_NONE          0u
+#define AMB_FUSE_ERR_CRC           1u
+#define AMB_FUSE_ERR_HEADER        2u
+#define AMB_FUSE_ERR_COUNT         3u
+#define AMB_FUSE_ERR_ORDER         4u
+#define AMB_FUSE_ERR_RECORD        5u
+#define AMB_FUSE_ERR_NOT_BLANK     6u
+#define AMB_FUSE_ERR_VERIFY        7u
+
+/* Fuse image: header word 0, records 1 to n, CRC-32 word n + 1 */
+#define AMB_FUSE_WORDS             1024u
+#define AMB_FUSE_MAGIC             0x4D42u
+#define AMB_FUSE_HEADER_MAGIC_POS  16u
+#define AMB_FUSE_HEADER_COUNT_POS  0u
+#define AMB_FUSE_HEADER_COUNT_W    16u
+#define AMB_FUSE_REC_ENTRY_POS     16u
+#define AMB_FUSE_REC_ENTRY_W       10u
+#define AMB_FUSE_REC_VALUE_POS     0u
+#define AMB_FUSE_REC_VALUE_W       16u
+#define AMB_FUSE_CRC_POLY          0xEDB88320u
+#define AMB_FUSE_CRC_INIT          0xFFFFFFFFu
+#define AMB_FUSE_CRC_XOR_OUT       0xFFFFFFFFu
+
 /* Collar window words */
 #define AMB_COLLAR_STATE           0u
 #define AMB_COLLAR_FAIL_COUNT      1u
 #define AMB_COLLAR_DROP_COUNT      2u
 #define AMB_COLLAR_OP_COUNT        3u
 #define AMB_COLLAR_ELEM_COUNT      4u
+#define AMB_COLLAR_REPAIR_RESULT   5u
+#define AMB_COLLAR_REPAIR_ACTIVE   6u
+#define AMB_COLLAR_RESULT_ROW(k)   (8u + (unsigned)(k))
+#define AMB_COLLAR_RESULT_COL(k)   (12u + (unsigned)(k))
+#define AMB_COLLAR_RESULT_WORD(k)  (16u + (unsigned)(k))
+#define AMB_COLLAR_ACTIVE_ROW(k)   (24u + (unsigned)(k))
+#define AMB_COLLAR_ACTIVE_COL(k)   (28u + (unsigned)(k))
+#define AMB_COLLAR_ACTIVE_WORD(k)  (32u + (unsigned)(k))
+#define AMB_COLLAR_ONLINE_STATE    40u
+#define AMB_COLLAR_ONLINE_ERROR    41u
+#define AMB_COLLAR_ONLINE_EXP      42u
+#define AMB_COLLAR_ONLINE_OBS      43u
 
 #define AMB_COLLAR_STATE_BUSY      (1u << 0)
 #define AMB_COLLAR_STATE_DONE      (1u << 1)
@@ -271,6 +339,39 @@
 #define AMB_COLLAR_STATE_STALLED   (1u << 3)
 #define AMB_COLLAR_STATE_MODE_POS  4u
 #define AMB_COLLAR_STATE_MODE_W    2u
+
+/* REPAIR_RESULT */
+#define AMB_REPAIR_RESULT_VALID        (1u << 0)
+#define AMB_REPAIR_RESULT_REPAIRABLE   (1u << 1)
+#define AMB_REPAIR_RESULT_OVERFLOW     (1u << 2)
+#define AMB_REPAIR_RESULT_ROWS_POS     4u
+#define AMB_REPAIR_RESULT_ROWS_W       3u
+#define AMB_REPAIR_RESULT_COLS_POS     8u
+#define AMB_REPAIR_RESULT_COLS_W       3u
+#define AMB_REPAIR_RESULT_WORDS_POS    12u
+#define AMB_REPAIR_RESULT_WORDS_W      4u
+
+/* REPAIR_ACTIVE: valid bits of the active entries */
+#define AMB_REPAIR_ACTIVE_ROWS_POS     0u
+#define AMB_REPAIR_ACTIVE_ROWS_W       4u
+#define AMB_REPAIR_ACTIVE_COLS_POS     4u
+#define AMB_REPAIR_ACTIVE_COLS_W       4u
+#define AMB_REPAIR_ACTIVE_WORDS_POS    8u
+#define AMB_REPAIR_ACTIVE_WORDS_W      8u
+
+/* RESULT_* and ACTIVE_* entry words */
+#define AMB_REPAIR_ENTRY_VALID         (1u << 31)
+#define AMB_REPAIR_ENTRY_ROW_W         16u
+#define AMB_REPAIR_ENTRY_IO_W          8u
+#define AMB_REPAIR_ENTRY_WORD_W        16u
+
+/* ONLINE_STATE and ONLINE_ERROR */
+#define AMB_COLLAR_ONLINE_BUSY         (1u << 0)
+#define AMB_COLLAR_ONLINE_ERR          (1u << 1)
+#define AMB_COLLAR_ONLINE_PASSES_POS   16u
+#define AMB_COLLAR_ONLINE_PASSES_W     16u
+#define AMB_COLLAR_ONLINE_ERROR_VALID  (1u << 31)
+#define AMB_COLLAR_ONLINE_ERROR_ADDR_W 17u
 
 /* TAP instructions and data registers */
 #define AMB_IR_W                   4u

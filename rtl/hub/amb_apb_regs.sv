@@ -57,6 +57,8 @@ module amb_apb_regs
     input logic [31:0] keyon_cycles,
     input logic evt_timeout,
     input logic evt_over_budget,
+    input logic [MAX_GROUPS-1:0][BUDGET_W-1:0] group_width,
+    input logic group_width_busy,  // widths are being summed for a start
     // Failure FIFO
     input amb_fail_t fifo_head,
     input logic fifo_head_valid,
@@ -71,11 +73,30 @@ module amb_apb_regs
     output logic [5:0] coll_rd_addr,
     input logic coll_rd_ack,
     input logic [31:0] coll_rd_data,
-    // Fuse and online state
+    // Repair and fuses
+    input logic [MAX_COLLARS-1:0] collar_repair_needed,
+    input logic [MAX_COLLARS-1:0] collar_not_repairable,
+    output logic cmd_repair_apply,
+    output logic cmd_fuse_program,
+    output logic cmd_fuse_load,
     input amb_fuse_state_e fuse_state,
-    input logic fuse_busy,
+    input logic fuse_busy,  // power-up load, FUSE_LOAD, FUSE_PROGRAM or REPAIR_APPLY running
+    input amb_fuse_err_e fuse_err,
+    input logic [FUSE_ENTRY_W-1:0] fuse_records,
+    input logic fuse_programmed,
+    input logic [31:0] fuse_cycles,
+    input logic evt_fuse_err,
+    // Online test
+    output logic cmd_online_start,
+    output logic cmd_online_stop,
+    output logic [15:0] online_rate,
+    output logic [7:0] online_threshold,
+    output logic [MAX_COLLARS-1:0] online_mask,
     input logic online_active,
-    input logic online_err
+    input logic online_error,
+    input logic [COLLAR_ID_W-1:0] online_first_collar,
+    input logic [15:0] online_passes,
+    input logic evt_online_err
 );
 
   localparam logic [31:0] IdValue = 32'h414D_4201;
@@ -117,7 +138,12 @@ module amb_apb_regs
     REGION_PROG_DESC_LO,
     REGION_PROG_DESC_HI,
     REGION_PROG_TABLE,
-    REGION_ONLINE,
+    REGION_ONLINE_CTRL,
+    REGION_ONLINE_MASK_LO,
+    REGION_ONLINE_MASK_HI,
+    REGION_ONLINE_STATUS,
+    REGION_FUSE_STATUS,
+    REGION_FUSE_CYCLES,
     REGION_COLLAR_WINDOW
   } region_e;
 
@@ -174,20 +200,11 @@ module amb_apb_regs
     return t;
   endfunction
 
-  function automatic logic [MAX_COLLARS-1:0][7:0] io_width_table(input amb_cfg_t cfg);
-    logic [MAX_COLLARS-1:0][7:0] t;
-    t = '0;
-    for (int c = 0; c < int'(cfg.num_collars); c++) t[c] = 8'(shape_io_w(cfg.shape[c]));
-    return t;
-  endfunction
-
-  function automatic logic [MAX_GROUPS-1:0][15:0] default_width_table(input amb_cfg_t cfg);
-    logic [MAX_GROUPS-1:0][15:0] t;
-    t = '0;
-    for (int c = 0; c < int'(cfg.num_collars); c++) begin
-      t[cfg.shape[c].group] = t[cfg.shape[c].group] + 16'(shape_io_w(cfg.shape[c]));
-    end
-    return t;
+  function automatic logic [MAX_COLLARS-1:0] collar_mask(input amb_cfg_t cfg);
+    logic [MAX_COLLARS-1:0] m;
+    m = '0;
+    for (int c = 0; c < int'(cfg.num_collars); c++) m[c] = 1'b1;
+    return m;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -274,7 +291,22 @@ module amb_apb_regs
         end
         4'hA, 4'hB: region = addr[2] ? REGION_PROG_DESC_HI : REGION_PROG_DESC_LO;
         4'hC: if (addr[7:4] == 4'h0) region = REGION_PROG_TABLE;
-        4'hD: if (addr[7:4] == 4'h0) region = REGION_ONLINE;
+        4'hD: begin
+          unique case (word)
+            REG_ONLINE_CTRL[15:2]: region = REGION_ONLINE_CTRL;
+            REG_ONLINE_MASK_LO[15:2]: region = REGION_ONLINE_MASK_LO;
+            REG_ONLINE_MASK_HI[15:2]: region = REGION_ONLINE_MASK_HI;
+            REG_ONLINE_STATUS[15:2]: region = REGION_ONLINE_STATUS;
+            default: region = REGION_NONE;
+          endcase
+        end
+        4'hE: begin
+          unique case (word)
+            REG_FUSE_STATUS[15:2]: region = REGION_FUSE_STATUS;
+            REG_FUSE_CYCLES[15:2]: region = REGION_FUSE_CYCLES;
+            default: region = REGION_NONE;
+          endcase
+        end
         default: region = REGION_NONE;
       endcase
     end
@@ -284,8 +316,9 @@ module amb_apb_regs
   localparam amb_run_cfg_t RunCfgReset = run_cfg_reset(CFG);
   localparam logic [MAX_COLLARS-1:0][31:0] Shape0Table = shape0_table(CFG);
   localparam logic [MAX_COLLARS-1:0][31:0] Shape1Table = shape1_table(CFG);
-  localparam logic [MAX_COLLARS-1:0][7:0] IoWidthTable = io_width_table(CFG);
-  localparam logic [MAX_GROUPS-1:0][15:0] DefaultWidthTable = default_width_table(CFG);
+  localparam logic [MAX_COLLARS-1:0] CollarMask = collar_mask(CFG);
+  localparam logic [15:0] OnlineRateReset = 16'd16;
+  localparam logic [7:0] OnlineThresholdReset = 8'd4;
   localparam logic [31:0] BuildInfo = {
     5'd0, CFG.link_stages, CFG.fifo_depth, CFG.num_groups, CFG.num_slots, 1'b0, CFG.num_collars
   };
@@ -331,6 +364,12 @@ module amb_apb_regs
   logic perform;
   logic [3:0] command;
   logic busy;
+  logic fuse_running;
+  logic online_running;
+  logic repair_issue;
+  logic repair_pulse;
+  logic online_issue;
+  logic width_wait;
 
   // Write stage
   logic write_pending;
@@ -348,6 +387,12 @@ module amb_apb_regs
   logic [USER_PROGS-1:0][ELEM_IDX_W-1:0] table_last;
   logic [31:0] response_data;
   logic response_error;
+  logic [15:0] online_rate_shadow;
+  logic [7:0] online_threshold_shadow;
+  logic [MAX_COLLARS-1:0] online_mask_shadow;
+  logic repair_command_q;  // an accepted repair or fuse command has not ended
+  logic online_start_q;  // an accepted ONLINE_START whose enable may not show yet
+  logic [1:0] loading_q;  // a fuse load ended less than two cycles ago
 
   // Status
   logic [15:0] status;
@@ -358,17 +403,6 @@ module amb_apb_regs
   logic int_enable_write;
   logic [ERR_W-1:0] err_set;
   logic [ERR_W-1:0] err_clear;
-
-  // Group widths
-  logic width_update;
-  logic [GROUP_ID_W-1:0] width_from;
-  logic [GROUP_ID_W-1:0] width_to;
-  logic [7:0] width_amount;
-  logic [MAX_GROUPS-1:0][15:0] shadow_width;
-  logic [MAX_GROUPS-1:0][15:0] run_width;
-  logic [MAX_GROUPS-1:0][15:0] group_width;
-  logic show_default;
-  logic keyon_active_previous;
 
   // ARBITRATION
   // One access at a time. A waiting APB access goes before a new TAP one; when both are new in
@@ -439,8 +473,20 @@ module amb_apb_regs
   assign byte_mask = strobe_mask(access_strobe);
   assign merged = (current & ~byte_mask) | (access_wdata & byte_mask);
   assign command = access_strobe[0] ? access_wdata[3:0] : CMD_NONE;
-  assign busy = sched_busy || cmd_run || cmd_keyon || (write_pending && write_region == REGION_CMD);
   assign prog_rd_idx = access_addr[8:3];
+
+  // COMMAND PATH STATE
+  // The command path is busy from an accepted RUN, KEYON, REPAIR_APPLY, FUSE_PROGRAM or FUSE_LOAD
+  // until it ends. A running fuse operation, the power-up load included, also blocks the test and
+  // online commands, and an enabled online test blocks the test and fuse commands.
+  assign busy = sched_busy || cmd_run || cmd_keyon || repair_command_q
+      || (write_pending && write_region == REGION_CMD);
+  // A key-on test from the strap starts in the cycle the power-up load ends and shows busy one
+  // cycle later, so test and fuse commands stay blocked for two cycles after a load.
+  assign fuse_running = fuse_busy || (fuse_state == FUSE_LOADING) || (|loading_q)
+      || repair_command_q;
+  assign online_running = online_active || online_start_q;
+  assign width_wait = (region == REGION_GROUP_STATUS) && !access_write && group_width_busy;
 
   // Read value
   always_comb begin
@@ -477,7 +523,14 @@ module amb_apb_regs
       REGION_GROUP_CYCLES: if (group_status_valid) current = group_cycles[group_status_index];
       REGION_COLLAR_GROUP: if (collar_valid) current[2:0] = shadow.collar_group[collar_index];
       REGION_COLLAR_STATUS: begin
-        if (collar_valid) current[1:0] = {collar_fail[collar_index], collar_done[collar_index]};
+        if (collar_valid) begin
+          current[3:0] = {
+            collar_not_repairable[collar_index],
+            collar_repair_needed[collar_index],
+            collar_fail[collar_index],
+            collar_done[collar_index]
+          };
+        end
       end
       REGION_SHAPE0: current = Shape0Table[shape_index];
       REGION_SHAPE1: current = Shape1Table[shape_index];
@@ -505,7 +558,24 @@ module amb_apb_regs
         current[5:0]  = table_base[table_index];
         current[12:8] = table_last[table_index];
       end
-      REGION_CMD, REGION_FIFO_POP, REGION_ONLINE, REGION_COLLAR_WINDOW: current = '0;
+      REGION_ONLINE_CTRL: current[23:0] = {online_threshold_shadow, online_rate_shadow};
+      REGION_ONLINE_MASK_LO: current = online_mask_shadow[31:0];
+      REGION_ONLINE_MASK_HI: current = online_mask_shadow[63:32];
+      REGION_ONLINE_STATUS: begin
+        current[0] = online_active;
+        current[1] = online_error;
+        current[7:2] = online_first_collar;
+        current[31:16] = online_passes;
+      end
+      REGION_FUSE_STATUS: begin
+        current[1:0] = fuse_state;
+        current[2] = fuse_busy;
+        current[3] = fuse_programmed;
+        current[7:4] = fuse_err;
+        current[25:16] = fuse_records;
+      end
+      REGION_FUSE_CYCLES: current = fuse_cycles;
+      REGION_CMD, REGION_FIFO_POP, REGION_COLLAR_WINDOW: current = '0;
       default: mapped = 1'b0;
     endcase
   end
@@ -518,6 +588,7 @@ module amb_apb_regs
       REGION_INT_STATUS, REGION_INT_ENABLE, REGION_ERR_STATUS: write_legal = 1'b1;
       REGION_TOGGLE_BUDGET, REGION_HAMMER_COUNT, REGION_PAUSE_CYCLES: write_legal = 1'b1;
       REGION_WALK_BASE: write_legal = 1'b1;
+      REGION_ONLINE_CTRL, REGION_ONLINE_MASK_LO, REGION_ONLINE_MASK_HI: write_legal = 1'b1;
       REGION_GROUP_CFG: begin
         write_legal = group_valid && program_legal(merged[7:4]) &&
             ((merged[9:8] == MODE_RAW) || (merged[9:8] == MODE_REPAIRED));
@@ -531,12 +602,17 @@ module amb_apb_regs
       REGION_CMD: begin
         unique case (command)
           CMD_NONE, CMD_ABORT: write_legal = 1'b1;
-          CMD_RUN, CMD_KEYON, CMD_FIFO_CLEAR: begin
+          // ONLINE_START is rejected while the test is enabled, because a second start would
+          // change the controls of collars that are testing.
+          CMD_RUN, CMD_KEYON, CMD_REPAIR_APPLY, CMD_FUSE_PROGRAM, CMD_FUSE_LOAD, CMD_ONLINE_START:
+          begin
+            write_legal = !busy && !fuse_running && !online_running;
+            command_rejected = !write_legal;
+          end
+          CMD_FIFO_CLEAR, CMD_ONLINE_STOP: begin
             write_legal = !busy;
             command_rejected = busy;
           end
-          CMD_REPAIR_APPLY, CMD_FUSE_PROGRAM, CMD_FUSE_LOAD, CMD_ONLINE_START, CMD_ONLINE_STOP:
-          command_rejected = 1'b1;
           default: write_legal = 1'b0;
         endcase
       end
@@ -546,6 +622,12 @@ module amb_apb_regs
 
   assign access_error = !mapped || (access_write && !write_legal);
   assign perform = (access_state == ACCESS_DECODE) && access_write && write_legal;
+  assign repair_issue = write_pending && (write_region == REGION_CMD)
+      && ((write_command == CMD_REPAIR_APPLY) || (write_command == CMD_FUSE_PROGRAM)
+      || (write_command == CMD_FUSE_LOAD));
+  assign online_issue = write_pending && (write_region == REGION_CMD)
+      && (write_command == CMD_ONLINE_START);
+  assign repair_pulse = cmd_repair_apply || cmd_fuse_program || cmd_fuse_load;
 
   // ACCESS SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -569,7 +651,9 @@ module amb_apb_regs
           if (grant_apb || grant_tap) access_state <= ACCESS_DECODE;
         end
         ACCESS_DECODE: begin
-          if (region == REGION_COLLAR_WINDOW && window_valid && !access_write) begin
+          if (width_wait) begin
+            access_state <= ACCESS_DECODE;
+          end else if (region == REGION_COLLAR_WINDOW && window_valid && !access_write) begin
             coll_rd_req <= 1'b1;
             coll_rd_collar <= access_addr[13:8];
             coll_rd_addr <= access_addr[7:2];
@@ -647,17 +731,42 @@ module amb_apb_regs
       run_cfg <= RunCfgReset;
       table_base <= '0;
       table_last <= '0;
+      online_rate_shadow <= OnlineRateReset;
+      online_threshold_shadow <= OnlineThresholdReset;
+      online_mask_shadow <= '0;
+      online_rate <= OnlineRateReset;
+      online_threshold <= OnlineThresholdReset;
+      online_mask <= '0;
       cmd_run <= 1'b0;
       cmd_abort <= 1'b0;
       cmd_keyon <= 1'b0;
       fifo_pop <= 1'b0;
       fifo_clear <= 1'b0;
+      cmd_repair_apply <= 1'b0;
+      cmd_fuse_program <= 1'b0;
+      cmd_fuse_load <= 1'b0;
+      cmd_online_start <= 1'b0;
+      cmd_online_stop <= 1'b0;
+      repair_command_q <= 1'b0;
+      online_start_q <= 1'b0;
+      loading_q <= '1;
     end else begin
       cmd_run <= 1'b0;
       cmd_abort <= 1'b0;
       cmd_keyon <= 1'b0;
       fifo_pop <= 1'b0;
       fifo_clear <= 1'b0;
+      cmd_repair_apply <= 1'b0;
+      cmd_fuse_program <= 1'b0;
+      cmd_fuse_load <= 1'b0;
+      cmd_online_start <= 1'b0;
+      cmd_online_stop <= 1'b0;
+
+      // Held from the command pulse until the controller's busy has risen and fallen again
+      repair_command_q <= repair_issue || (repair_command_q && (repair_pulse || fuse_busy));
+      online_start_q <= online_issue || cmd_online_start;
+      loading_q <= {loading_q[0], fuse_state == FUSE_LOADING};
+
       if (write_pending) begin
         unique case (write_region)
           REGION_TOGGLE_BUDGET: shadow.toggle_budget <= write_data[BUDGET_W-1:0];
@@ -676,6 +785,12 @@ module amb_apb_regs
             table_base[write_table] <= write_data[5:0];
             table_last[write_table] <= write_data[12:8];
           end
+          REGION_ONLINE_CTRL: begin
+            online_rate_shadow <= write_data[15:0];
+            online_threshold_shadow <= write_data[23:16];
+          end
+          REGION_ONLINE_MASK_LO: online_mask_shadow[31:0] <= write_data & CollarMask[31:0];
+          REGION_ONLINE_MASK_HI: online_mask_shadow[63:32] <= write_data & CollarMask[63:32];
           REGION_FIFO_POP: fifo_pop <= 1'b1;
           REGION_CMD: begin
             unique case (write_command)
@@ -686,6 +801,17 @@ module amb_apb_regs
               CMD_ABORT: cmd_abort <= 1'b1;
               CMD_KEYON: cmd_keyon <= 1'b1;
               CMD_FIFO_CLEAR: fifo_clear <= 1'b1;
+              CMD_REPAIR_APPLY: cmd_repair_apply <= 1'b1;
+              CMD_FUSE_PROGRAM: cmd_fuse_program <= 1'b1;
+              CMD_FUSE_LOAD: cmd_fuse_load <= 1'b1;
+              CMD_ONLINE_START: begin
+                cmd_online_start <= 1'b1;
+                online_rate <= online_rate_shadow;
+                online_threshold <= online_threshold_shadow;
+                online_mask <= online_mask_shadow;
+              end
+              // A stop with the test not running has no effect
+              CMD_ONLINE_STOP: cmd_online_stop <= online_running;
               default: ;
             endcase
           end
@@ -733,7 +859,8 @@ module amb_apb_regs
       .fuse_state      (fuse_state),
       .fuse_busy       (fuse_busy),
       .online_active   (online_active),
-      .online_err      (online_err),
+      .evt_online_err  (evt_online_err),
+      .evt_fuse_err    (evt_fuse_err),
       .int_clear       (int_clear),
       .int_enable_write(int_enable_write),
       .int_enable_data (merged[INT_W-1:0]),
@@ -746,44 +873,6 @@ module amb_apb_regs
       .status_word     (status_word),
       .irq             (irq)
   );
-
-  // GROUP WIDTHS
-  // The shadow's widths follow each COLLAR_GROUP write one cycle late, still before a RUN from
-  // the next access latches them. After a key-on test the default groups' widths are shown.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      width_update <= 1'b0;
-      width_from <= '0;
-      width_to <= '0;
-      width_amount <= '0;
-      shadow_width <= DefaultWidthTable;
-      run_width <= DefaultWidthTable;
-      show_default <= 1'b1;
-      keyon_active_previous <= 1'b0;
-    end else begin
-      width_update <= write_pending && (write_region == REGION_COLLAR_GROUP);
-      width_from <= shadow.collar_group[write_collar];
-      width_to <= write_data[GROUP_ID_W-1:0];
-      width_amount <= IoWidthTable[write_collar];
-      if (width_update) begin
-        for (int g = 0; g < int'(MAX_GROUPS); g++) begin
-          shadow_width[g] <= shadow_width[g]
-              - ((GROUP_ID_W'(g) == width_from) ? 16'(width_amount) : 16'd0)
-              + ((GROUP_ID_W'(g) == width_to) ? 16'(width_amount) : 16'd0);
-        end
-      end
-
-      keyon_active_previous <= keyon_active;
-      if (cmd_run) begin
-        run_width <= shadow_width;
-        show_default <= 1'b0;
-      end else if (cmd_keyon || (keyon_active && !keyon_active_previous)) begin
-        show_default <= 1'b1;
-      end
-    end
-  end
-
-  assign group_width = show_default ? DefaultWidthTable : run_width;
 
   // ASSERTIONS
   // Lint counts the disable iff below as a synchronous use of the reset.
@@ -831,7 +920,39 @@ module amb_apb_regs
 
   a_single_command :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {cmd_run, cmd_abort, cmd_keyon, fifo_clear}
+      {
+        cmd_run,
+        cmd_abort,
+        cmd_keyon,
+        fifo_clear,
+        cmd_repair_apply,
+        cmd_fuse_program,
+        cmd_fuse_load,
+        cmd_online_start,
+        cmd_online_stop
+      }
+  ));
+
+  a_no_test_during_fuse_or_online :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_run || cmd_keyon || cmd_online_start) |-> !$past(
+      fuse_busy
+  ) && !$past(
+      online_active
+  ));
+
+  a_no_fuse_command_during_online :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_pulse |-> !$past(
+      online_active
+  ) && !$past(
+      sched_busy
+  ));
+
+  a_online_start_latches_shadows :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_online_start |-> online_rate == $past(
+      online_rate_shadow
+  ) && online_mask == $past(
+      online_mask_shadow
   ));
 
   a_run_latches_shadow :

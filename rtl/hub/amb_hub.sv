@@ -1,54 +1,50 @@
-// Hub with the TAP and APB access, the scheduler, the failure FIFO and the collar link endpoints.
+// Hub with the TAP and APB access, the scheduler, the failure FIFO, the repair and online controllers.
 module amb_hub
   import amb_pkg::*;
 #(
     parameter amb_cfg_t CFG = amb_build(BUILD_DEFAULT),
     localparam int unsigned N = int'(CFG.num_collars)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    output logic                       core_rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    output logic                        core_rst_n,
     // TAP
-    input  logic                       tck,
-    input  logic                       trst_n,
-    input  logic                       tms,
-    input  logic                       tdi,
-    output logic                       tdo,
-    output logic                       tdo_en,
+    input  logic                        tck,
+    input  logic                        trst_n,
+    input  logic                        tms,
+    input  logic                        tdi,
+    output logic                        tdo,
+    output logic                        tdo_en,
     // APB4
-    input  logic                       psel,
-    input  logic                       penable,
-    input  logic                       pwrite,
-    input  logic      [APB_ADDR_W-1:0] paddr,
-    input  logic      [          31:0] pwdata,
-    input  logic      [           3:0] pstrb,
-    input  logic      [           2:0] pprot,
-    output logic      [          31:0] prdata,
-    output logic                       pready,
-    output logic                       pslverr,
-    output logic                       irq,
-    // Fuse array, not read while the fuse controller is not built
-    output logic                       fuse_req_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       fuse_req_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       fuse_req_write,
-    output logic      [           9:0] fuse_req_addr,
-    output logic      [          31:0] fuse_req_wdata,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                       fuse_rsp_valid,
-    input  logic      [          31:0] fuse_rsp_rdata,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        psel,
+    input  logic                        penable,
+    input  logic                        pwrite,
+    input  logic      [ APB_ADDR_W-1:0] paddr,
+    input  logic      [           31:0] pwdata,
+    input  logic      [            3:0] pstrb,
+    input  logic      [            2:0] pprot,
+    output logic      [           31:0] prdata,
+    output logic                        pready,
+    output logic                        pslverr,
+    output logic                        irq,
+    // Fuse array
+    output logic                        fuse_req_valid,
+    input  logic                        fuse_req_ready,
+    output logic                        fuse_req_write,
+    output logic      [FUSE_ADDR_W-1:0] fuse_req_addr,
+    output logic      [           31:0] fuse_req_wdata,
+    input  logic                        fuse_rsp_valid,
+    input  logic      [           31:0] fuse_rsp_rdata,
     // Key-on strap and result
-    input  logic                       keyon_req,
-    output logic                       keyon_done,
-    output logic                       keyon_pass,
+    input  logic                        keyon_req,
+    output logic                        keyon_done,
+    output logic                        keyon_pass,
     // Collar links
-    output amb_cmd_t  [         N-1:0] cmd,
-    input  amb_rsp_t  [         N-1:0] rsp,
-    input  logic      [         N-1:0] fail_valid,
-    output logic      [         N-1:0] fail_ready,
-    input  amb_fail_t [         N-1:0] fail
+    output amb_cmd_t  [          N-1:0] cmd,
+    input  amb_rsp_t  [          N-1:0] rsp,
+    input  logic      [          N-1:0] fail_valid,
+    output logic      [          N-1:0] fail_ready,
+    input  amb_fail_t [          N-1:0] fail
 );
 
   // CORE RESET
@@ -58,31 +54,8 @@ module amb_hub
       .rst_n_sync(core_rst_n)
   );
 
-  // FUSE LOAD
-  // The fuse controller is not built yet. The load ends with a blank array a few cycles after
-  // reset, late enough for the synchronized key-on strap to settle before the scheduler samples it.
-  localparam int unsigned FuseDelay = 3;
-
-  logic [FuseDelay-1:0] fuse_delay;
-  logic fuse_done;
-  amb_fuse_state_e fuse_state;
+  // KEY-ON STRAP
   logic keyon_strap;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      fuse_delay <= '0;
-    end else begin
-      fuse_delay <= {fuse_delay[FuseDelay-2:0], 1'b1};
-    end
-  end
-
-  assign fuse_done = fuse_delay[FuseDelay-1];
-  assign fuse_state = fuse_done ? FUSE_BLANK : FUSE_LOADING;
-
-  assign fuse_req_valid = 1'b0;
-  assign fuse_req_write = 1'b0;
-  assign fuse_req_addr = '0;
-  assign fuse_req_wdata = '0;
 
   amb_sync #(
       .WIDTH (1),
@@ -186,74 +159,119 @@ module amb_hub
   logic [5:0] coll_rd_addr;
   logic coll_rd_ack;
   logic [31:0] coll_rd_data;
+  logic [MAX_GROUPS-1:0][BUDGET_W-1:0] group_width;
+  logic group_width_busy;
+  logic [MAX_COLLARS-1:0] collar_repair_needed;
+  logic [MAX_COLLARS-1:0] collar_not_repairable;
+  logic cmd_repair_apply;
+  logic cmd_fuse_program;
+  logic cmd_fuse_load;
+  logic fuse_done;
+  logic fuse_busy;
+  amb_fuse_state_e fuse_state;
+  amb_fuse_err_e fuse_err;
+  logic [FUSE_ENTRY_W-1:0] fuse_records;
+  logic fuse_programmed;
+  logic [31:0] fuse_cycles;
+  logic evt_fuse_err;
+  logic cmd_online_start;
+  logic cmd_online_stop;
+  logic [15:0] online_rate;
+  logic [7:0] online_threshold;
+  logic [MAX_COLLARS-1:0] online_mask;
+  logic online_active;
+  logic online_error;
+  logic [COLLAR_ID_W-1:0] online_first_collar;
+  logic [15:0] online_passes;
+  logic evt_online_err;
 
   amb_apb_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .pprot          (pprot),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq),
-      .tap_req        (tap_req),
-      .tap_write      (tap_write),
-      .tap_addr       (tap_addr),
-      .tap_wdata      (tap_wdata),
-      .tap_done       (tap_done),
-      .tap_rdata      (tap_rdata),
-      .tap_error      (tap_error),
-      .status_word    (status_word),
-      .run_cfg        (run_cfg),
-      .cmd_run        (cmd_run),
-      .cmd_abort      (cmd_abort),
-      .cmd_keyon      (cmd_keyon),
-      .prog_base      (prog_base),
-      .prog_last      (prog_last),
-      .prog_wr_en     (prog_wr_en),
-      .prog_wr_idx    (prog_wr_idx),
-      .prog_wr_hi     (prog_wr_hi),
-      .prog_wr_data   (prog_wr_data),
-      .prog_rd_idx    (prog_rd_idx),
-      .prog_rd_lo     (prog_rd_lo),
-      .prog_rd_hi     (prog_rd_hi),
-      .sched_busy     (sched_busy),
-      .group_state    (group_state),
-      .group_cycles   (group_cycles),
-      .run_done       (run_done),
-      .run_pass       (run_pass),
-      .collar_done    (collar_done),
-      .collar_fail    (collar_fail),
-      .keyon_active   (keyon_active),
-      .keyon_done     (keyon_done),
-      .keyon_pass     (keyon_pass),
-      .run_cycles     (run_cycles),
-      .keyon_cycles   (keyon_cycles),
-      .evt_timeout    (evt_timeout),
-      .evt_over_budget(evt_over_budget),
-      .fifo_head      (fifo_head),
-      .fifo_head_valid(fifo_head_valid),
-      .fifo_count     (fifo_count),
-      .fifo_overflow  (fifo_overflow),
-      .evt_overflow   (evt_overflow),
-      .fifo_pop       (fifo_pop),
-      .fifo_clear     (fifo_clear),
-      .coll_rd_req    (coll_rd_req),
-      .coll_rd_collar (coll_rd_collar),
-      .coll_rd_addr   (coll_rd_addr),
-      .coll_rd_ack    (coll_rd_ack),
-      .coll_rd_data   (coll_rd_data),
-      .fuse_state     (fuse_state),
-      .fuse_busy      (!fuse_done),
-      .online_active  (1'b0),
-      .online_err     (1'b0)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .psel                 (psel),
+      .penable              (penable),
+      .pwrite               (pwrite),
+      .paddr                (paddr),
+      .pwdata               (pwdata),
+      .pstrb                (pstrb),
+      .pprot                (pprot),
+      .prdata               (prdata),
+      .pready               (pready),
+      .pslverr              (pslverr),
+      .irq                  (irq),
+      .tap_req              (tap_req),
+      .tap_write            (tap_write),
+      .tap_addr             (tap_addr),
+      .tap_wdata            (tap_wdata),
+      .tap_done             (tap_done),
+      .tap_rdata            (tap_rdata),
+      .tap_error            (tap_error),
+      .status_word          (status_word),
+      .run_cfg              (run_cfg),
+      .cmd_run              (cmd_run),
+      .cmd_abort            (cmd_abort),
+      .cmd_keyon            (cmd_keyon),
+      .prog_base            (prog_base),
+      .prog_last            (prog_last),
+      .prog_wr_en           (prog_wr_en),
+      .prog_wr_idx          (prog_wr_idx),
+      .prog_wr_hi           (prog_wr_hi),
+      .prog_wr_data         (prog_wr_data),
+      .prog_rd_idx          (prog_rd_idx),
+      .prog_rd_lo           (prog_rd_lo),
+      .prog_rd_hi           (prog_rd_hi),
+      .sched_busy           (sched_busy),
+      .group_state          (group_state),
+      .group_cycles         (group_cycles),
+      .run_done             (run_done),
+      .run_pass             (run_pass),
+      .collar_done          (collar_done),
+      .collar_fail          (collar_fail),
+      .keyon_active         (keyon_active),
+      .keyon_done           (keyon_done),
+      .keyon_pass           (keyon_pass),
+      .run_cycles           (run_cycles),
+      .keyon_cycles         (keyon_cycles),
+      .evt_timeout          (evt_timeout),
+      .evt_over_budget      (evt_over_budget),
+      .group_width          (group_width),
+      .group_width_busy     (group_width_busy),
+      .fifo_head            (fifo_head),
+      .fifo_head_valid      (fifo_head_valid),
+      .fifo_count           (fifo_count),
+      .fifo_overflow        (fifo_overflow),
+      .evt_overflow         (evt_overflow),
+      .fifo_pop             (fifo_pop),
+      .fifo_clear           (fifo_clear),
+      .coll_rd_req          (coll_rd_req),
+      .coll_rd_collar       (coll_rd_collar),
+      .coll_rd_addr         (coll_rd_addr),
+      .coll_rd_ack          (coll_rd_ack),
+      .coll_rd_data         (coll_rd_data),
+      .collar_repair_needed (collar_repair_needed),
+      .collar_not_repairable(collar_not_repairable),
+      .cmd_repair_apply     (cmd_repair_apply),
+      .cmd_fuse_program     (cmd_fuse_program),
+      .cmd_fuse_load        (cmd_fuse_load),
+      .fuse_state           (fuse_state),
+      .fuse_busy            (fuse_busy),
+      .fuse_err             (fuse_err),
+      .fuse_records         (fuse_records),
+      .fuse_programmed      (fuse_programmed),
+      .fuse_cycles          (fuse_cycles),
+      .evt_fuse_err         (evt_fuse_err),
+      .cmd_online_start     (cmd_online_start),
+      .cmd_online_stop      (cmd_online_stop),
+      .online_rate          (online_rate),
+      .online_threshold     (online_threshold),
+      .online_mask          (online_mask),
+      .online_active        (online_active),
+      .online_error         (online_error),
+      .online_first_collar  (online_first_collar),
+      .online_passes        (online_passes),
+      .evt_online_err       (evt_online_err)
   );
 
   // SCHEDULER
@@ -262,39 +280,41 @@ module amb_hub
   amb_scheduler #(
       .CFG(CFG)
   ) u_scheduler (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .fuse_done      (fuse_done),
-      .keyon_req      (keyon_strap),
-      .run_cfg        (run_cfg),
-      .cmd_run        (cmd_run),
-      .cmd_abort      (cmd_abort),
-      .cmd_keyon      (cmd_keyon),
-      .prog_base      (prog_base),
-      .prog_last      (prog_last),
-      .prog_wr_en     (prog_wr_en),
-      .prog_wr_idx    (prog_wr_idx),
-      .prog_wr_hi     (prog_wr_hi),
-      .prog_wr_data   (prog_wr_data),
-      .prog_rd_idx    (prog_rd_idx),
-      .prog_rd_lo     (prog_rd_lo),
-      .prog_rd_hi     (prog_rd_hi),
-      .sched_busy     (sched_busy),
-      .group_state    (group_state),
-      .group_cycles   (group_cycles),
-      .run_done       (run_done),
-      .run_pass       (run_pass),
-      .collar_done    (collar_done),
-      .collar_fail    (collar_fail),
-      .keyon_active   (keyon_active),
-      .keyon_done     (keyon_done),
-      .keyon_pass     (keyon_pass),
-      .run_cycles     (run_cycles),
-      .keyon_cycles   (keyon_cycles),
-      .evt_timeout    (evt_timeout),
-      .evt_over_budget(evt_over_budget),
-      .sched_cmd      (sched_cmd),
-      .sched_rsp      (rsp)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .fuse_done       (fuse_done),
+      .keyon_req       (keyon_strap),
+      .run_cfg         (run_cfg),
+      .cmd_run         (cmd_run),
+      .cmd_abort       (cmd_abort),
+      .cmd_keyon       (cmd_keyon),
+      .prog_base       (prog_base),
+      .prog_last       (prog_last),
+      .prog_wr_en      (prog_wr_en),
+      .prog_wr_idx     (prog_wr_idx),
+      .prog_wr_hi      (prog_wr_hi),
+      .prog_wr_data    (prog_wr_data),
+      .prog_rd_idx     (prog_rd_idx),
+      .prog_rd_lo      (prog_rd_lo),
+      .prog_rd_hi      (prog_rd_hi),
+      .sched_busy      (sched_busy),
+      .group_state     (group_state),
+      .group_cycles    (group_cycles),
+      .run_done        (run_done),
+      .run_pass        (run_pass),
+      .collar_done     (collar_done),
+      .collar_fail     (collar_fail),
+      .keyon_active    (keyon_active),
+      .keyon_done      (keyon_done),
+      .keyon_pass      (keyon_pass),
+      .run_cycles      (run_cycles),
+      .keyon_cycles    (keyon_cycles),
+      .evt_timeout     (evt_timeout),
+      .evt_over_budget (evt_over_budget),
+      .group_width     (group_width),
+      .group_width_busy(group_width_busy),
+      .sched_cmd       (sched_cmd),
+      .sched_rsp       (rsp)
   );
 
   // COLLAR REGISTER WINDOW
@@ -346,12 +366,120 @@ module amb_hub
     end
   end
 
+  // REPAIR AND FUSES
+  // The chain runs from the controller into collar 0, from each collar into the next, and from
+  // collar N-1 back to the controller. The links register every hop.
+  logic chain_shift;
+  logic chain_in;
+  logic chain_capture;
+  logic chain_apply;
+
+  amb_repair_ctrl #(
+      .CFG(CFG)
+  ) u_repair_ctrl (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .cmd_apply      (cmd_repair_apply),
+      .cmd_program    (cmd_fuse_program),
+      .cmd_load       (cmd_fuse_load),
+      .busy           (fuse_busy),
+      .load_done      (fuse_done),
+      .fuse_state     (fuse_state),
+      .fuse_err       (fuse_err),
+      .fuse_records   (fuse_records),
+      .fuse_programmed(fuse_programmed),
+      .load_cycles    (fuse_cycles),
+      .evt_fuse_err   (evt_fuse_err),
+      .chain_shift    (chain_shift),
+      .chain_in       (chain_in),
+      .chain_out_valid(rsp[N-1].chain_out_valid),
+      .chain_out      (rsp[N-1].chain_out),
+      .chain_capture  (chain_capture),
+      .chain_apply    (chain_apply),
+      .fuse_req_valid (fuse_req_valid),
+      .fuse_req_ready (fuse_req_ready),
+      .fuse_req_write (fuse_req_write),
+      .fuse_req_addr  (fuse_req_addr),
+      .fuse_req_wdata (fuse_req_wdata),
+      .fuse_rsp_valid (fuse_rsp_valid),
+      .fuse_rsp_rdata (fuse_rsp_rdata)
+  );
+
+  // Analysis results per collar, levels until the collar's next raw-mode run
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      collar_repair_needed  <= '0;
+      collar_not_repairable <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        collar_repair_needed[i]  <= rsp[i].repair_needed;
+        collar_not_repairable[i] <= rsp[i].not_repairable;
+      end
+    end
+  end
+
+  // ONLINE TEST
+  localparam logic [MAX_COLLARS-1:0] BuildCollars = MAX_COLLARS'((65'd1 << N) - 65'd1);
+
+  logic [MAX_COLLARS-1:0] online_collar_en;
+  amb_online_ctl_t online_ctl;
+  logic [MAX_COLLARS-1:0] online_busy;
+  logic [MAX_COLLARS-1:0] online_err;
+  logic [MAX_COLLARS-1:0] online_pass;
+
+  always_comb begin
+    online_busy = '0;
+    online_err  = '0;
+    online_pass = '0;
+    for (int i = 0; i < N; i++) begin
+      online_busy[i] = rsp[i].online_busy;
+      online_err[i]  = rsp[i].online_err;
+      online_pass[i] = rsp[i].online_pass;
+    end
+  end
+
+  amb_online #(
+      .CFG(CFG)
+  ) u_online (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .cmd_start      (cmd_online_start),
+      .cmd_stop       (cmd_online_stop),
+      .rate           (online_rate),
+      .steal_threshold(online_threshold),
+      .mask           (online_mask),
+      .enabled        (online_active),
+      .collar_en      (online_collar_en),
+      .ctl            (online_ctl),
+      .collar_busy    (online_busy),
+      .collar_err     (online_err),
+      .collar_pass    (online_pass),
+      .error          (online_error),
+      .first_collar   (online_first_collar),
+      .passes         (online_passes),
+      .evt_online_err (evt_online_err)
+  );
+
+  // CHAIN HOPS
+  logic [N-1:0] chain_shift_into;
+  logic [N-1:0] chain_bit_into;
+
+  always_comb begin
+    chain_shift_into[0] = chain_shift;
+    chain_bit_into[0]   = chain_in;
+    for (int i = 1; i < N; i++) begin
+      chain_shift_into[i] = rsp[i-1].chain_out_valid;
+      chain_bit_into[i]   = rsp[i-1].chain_out;
+    end
+  end
+
   // COMMAND MERGE
-  // Online test and the repair chain are not built, so their fields stay zero.
+  // Online collars run in MODE_ONLINE. A test run and the online test never overlap, because the
+  // register file rejects each while the other is active.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       cmd[i] = '0;
-      cmd[i].mode = sched_cmd[i].mode;
+      cmd[i].mode = online_collar_en[i] ? MODE_ONLINE : sched_cmd[i].mode;
       cmd[i].func_en = sched_cmd[i].func_en;
       cmd[i].diag = sched_cmd[i].diag;
       cmd[i].start = sched_cmd[i].start;
@@ -360,6 +488,12 @@ module amb_hub
       cmd[i].elem_last = sched_cmd[i].elem_last;
       cmd[i].elem = sched_cmd[i].elem;
       cmd[i].param = sched_cmd[i].param;
+      cmd[i].online = online_ctl;
+      cmd[i].online.enable = online_collar_en[i];
+      cmd[i].chain_shift = chain_shift_into[i];
+      cmd[i].chain_in = chain_bit_into[i];
+      cmd[i].chain_capture = chain_capture;
+      cmd[i].chain_apply = chain_apply;
       cmd[i].reg_rd_valid = window_issue && (int'(window_collar) == i);
       cmd[i].reg_rd_addr = window_addr;
     end
@@ -420,8 +554,13 @@ module amb_hub
   assert property (@(posedge clk) disable iff (!core_rst_n) coll_rd_req |-> !window_pending);
   a_window_ack_answers :
   assert property (@(posedge clk) disable iff (!core_rst_n) coll_rd_ack |-> !window_pending);
-  a_fuse_idle :
-  assert property (@(posedge clk) disable iff (!core_rst_n) !fuse_req_valid);
+  a_online_collars_in_build :
+  assert property (@(posedge clk) disable iff (!core_rst_n) (online_collar_en & ~BuildCollars) == '0);
+  a_online_not_during_run :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      (|online_collar_en) |-> !keyon_active && !sched_busy);
+  a_fuse_request_known :
+  assert property (@(posedge clk) disable iff (!core_rst_n) !$isunknown(fuse_req_valid));
   a_keyon_waits_for_fuse :
   assert property (@(posedge clk) disable iff (!core_rst_n) !fuse_done |-> !keyon_active);
 

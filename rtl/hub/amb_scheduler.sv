@@ -38,6 +38,8 @@ module amb_scheduler
     output logic         [           31:0]                  keyon_cycles,
     output logic                                            evt_timeout,
     output logic                                            evt_over_budget,
+    output logic         [ MAX_GROUPS-1:0][   BUDGET_W-1:0] group_width,
+    output logic                                            group_width_busy,
     // Collar links
     output amb_cmd_t     [          N-1:0]                  sched_cmd,
     input  amb_rsp_t     [          N-1:0]                  sched_rsp
@@ -70,6 +72,22 @@ module amb_scheduler
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam io_table_t IoWidth = io_widths(CFG);
+
+  typedef logic [MAX_GROUPS-1:0][BUDGET_W-1:0] width_table_t;
+
+  // Widths of the default groups, shown from reset until the first run sums its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic width_table_t default_widths(input amb_cfg_t cfg);
+    width_table_t t;
+    t = '0;
+    for (int c = 0; c < int'(cfg.num_collars); c++) begin
+      t[cfg.shape[c].group] = t[cfg.shape[c].group] + BUDGET_W'(shape_io_w(cfg.shape[c]));
+    end
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam width_table_t DefaultWidth = default_widths(CFG);
 
   typedef enum logic [1:0] {
     PHASE_IDLE  = 2'd0,
@@ -389,7 +407,7 @@ module amb_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gstate_q <= {MAX_GROUPS{GSTATE_IDLE}};
-      width_q <= '0;
+      width_q <= DefaultWidth;
       group_slot_q <= '0;
       group_cycles_q <= '0;
     end else begin
@@ -604,7 +622,8 @@ module amb_scheduler
   );
 
   // OUTPUTS
-  assign sched_busy = (phase_q != PHASE_IDLE);
+  // A key-on test that waits behind a RUN keeps the command path busy between the two
+  assign sched_busy = (phase_q != PHASE_IDLE) || keyon_pending_q;
   assign group_state = gstate_q;
   assign group_cycles = group_cycles_q;
   assign run_done = run_done_q;
@@ -618,6 +637,10 @@ module amb_scheduler
   assign keyon_cycles = keyon_cycles_q;
   assign evt_timeout = evt_timeout_q;
   assign evt_over_budget = evt_over_budget_q;
+
+  // The widths are partial from the start until the last chunk is added
+  assign group_width = width_q;
+  assign group_width_busy = start_any || (phase_q == PHASE_WIDTH);
 
   // ASSERTIONS
   logic [BUDGET_W-1:0] budget_in_use;
@@ -664,5 +687,8 @@ module amb_scheduler
 
   assert property (@(posedge clk) disable iff (!rst_n) keyon_active_q |-> !func_en_q)
   else $error("amb_scheduler: functional traffic enabled during key-on");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !fuse_done |=> !func_en_q)
+  else $error("amb_scheduler: functional traffic enabled during a fuse load");
 
 endmodule

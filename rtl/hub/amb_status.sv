@@ -4,7 +4,7 @@ module amb_status
 (
     input  logic                               clk,
     input  logic                               rst_n,
-    // Scheduler, FIFO, fuse and online state
+    // Scheduler, FIFO, fuse and online state and events
     input  logic                               sched_busy,
     input  logic                               run_start,
     input  logic                               run_done,
@@ -18,7 +18,8 @@ module amb_status
     input  amb_fuse_state_e                    fuse_state,
     input  logic                               fuse_busy,
     input  logic                               online_active,
-    input  logic                               online_err,
+    input  logic                               evt_online_err,
+    input  logic                               evt_fuse_err,
     // Register writes
     input  logic            [       INT_W-1:0] int_clear,
     input  logic                               int_enable_write,
@@ -36,8 +37,6 @@ module amb_status
 
   logic run_done_late;
   logic run_finished;
-  logic online_err_previous;
-  logic fuse_corrupt_previous;
   logic core_alive;
   logic [INT_W-1:0] int_set;
   logic [15:0] status_next;
@@ -50,8 +49,6 @@ module amb_status
     if (!rst_n) begin
       run_done_late <= 1'b0;
       run_finished <= 1'b0;
-      online_err_previous <= 1'b0;
-      fuse_corrupt_previous <= 1'b0;
       core_alive <= 1'b0;
     end else begin
       run_done_late <= run_done;
@@ -60,8 +57,6 @@ module amb_status
       end else if (run_done_late) begin
         run_finished <= 1'b1;
       end
-      online_err_previous <= online_err;
-      fuse_corrupt_previous <= fuse_state == FUSE_CORRUPT;
       core_alive <= 1'b1;
     end
   end
@@ -72,8 +67,8 @@ module amb_status
     int_set[INT_DONE] = run_done_late;
     int_set[INT_FAIL] = run_done_late && !run_pass;
     int_set[INT_TIMEOUT] = evt_timeout;
-    int_set[INT_ONLINE_ERR] = online_err && !online_err_previous;
-    int_set[INT_FUSE_ERR] = (fuse_state == FUSE_CORRUPT) && !fuse_corrupt_previous;
+    int_set[INT_ONLINE_ERR] = evt_online_err;
+    int_set[INT_FUSE_ERR] = evt_fuse_err;
     int_set[INT_OVERFLOW] = evt_overflow;
     err_event = '0;
     err_event[ERR_OVER_BUDGET] = evt_over_budget;

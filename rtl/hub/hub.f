@@ -1,2 +1,6 @@
 amb_fail_fifo.sv
+amb_online.sv
+amb_crc32.sv
+amb_fuse_ctrl.sv
+amb_repair_ctrl.sv
 amb_hub.sv

@@ -13,8 +13,14 @@ for build in $builds; do
   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     -GBUILD="$build" --top-module tb_access -Mdir "$dir" -o tb_access \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
     "$root/rtl/pkg/amb_pkg.sv" -F "$root/rtl/hub/access.f" "$here/tb_access.sv" > "$dir/build.log" 2>&1 \
-    || { echo "FAIL tb_access build $build: compile, see $dir/build.log"; status=1; continue; }
+    || {
+      echo "FAIL tb_access build $build: compile, see $dir/build.log"
+      status=1
+      [ -n "${FAIL_FAST:-}" ] && break
+      continue
+    }
   for seed in $seeds; do
     log="$dir/run_seed$seed.log"
     "$dir/tb_access" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || true
@@ -24,6 +30,7 @@ for build in $builds; do
       echo "seed $seed: FAIL tb_access build $build, see $log"
       grep -m3 -E "^FAIL|ERROR|Assertion|%Error" "$log" || true
       status=1
+      [ -n "${FAIL_FAST:-}" ] && break 2
     fi
   done
 done

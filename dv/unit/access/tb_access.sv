@@ -102,13 +102,50 @@ module tb_access
   logic [5:0] coll_rd_addr;
   logic coll_rd_ack;
   logic [31:0] coll_rd_data;
-  amb_fuse_state_e fuse_state = FUSE_BLANK;
-  logic fuse_busy = 1'b0;
-  logic online_active = 1'b0;
-  logic online_err = 1'b0;
+  logic [MAX_GROUPS-1:0][BUDGET_W-1:0] group_width;
+  logic group_width_busy;
+
+  // Repair controller and online controller side
+  logic [MAX_COLLARS-1:0] collar_repair_needed = analysis_pattern(0);
+  logic [MAX_COLLARS-1:0] collar_not_repairable = analysis_pattern(1);
+  logic cmd_repair_apply;
+  logic cmd_fuse_program;
+  logic cmd_fuse_load;
+  amb_fuse_state_e fuse_state;
+  logic fuse_busy;
+  amb_fuse_err_e fuse_err = FUSE_ERR_NONE;
+  logic [FUSE_ENTRY_W-1:0] fuse_records = '0;
+  logic fuse_programmed = 1'b0;
+  logic [31:0] fuse_cycles = 32'd0;
+  logic evt_fuse_err = 1'b0;
+  logic cmd_online_start;
+  logic cmd_online_stop;
+  logic [15:0] online_rate;
+  logic [7:0] online_threshold;
+  logic [MAX_COLLARS-1:0] online_mask;
+  logic online_active;
+  logic online_error = 1'b0;
+  logic [COLLAR_ID_W-1:0] online_first_collar = '0;
+  logic [15:0] online_passes = '0;
+  logic evt_online_err = 1'b0;
 
   int errors = 0;
   int checks = 0;
+
+  // Analysis results of the collars: repair needed on c mod 4 = 0 or 2, not repairable on 1
+  function automatic logic [MAX_COLLARS-1:0] analysis_pattern(input int kind);
+    logic [MAX_COLLARS-1:0] v;
+    for (int c = 0; c < int'(MAX_COLLARS); c++) begin
+      v[c] = (c < int'(NumCollars)) && ((kind == 0) ? (c % 2 == 0) : (c % 4 == 1));
+    end
+    return v;
+  endfunction
+
+  function automatic logic [MAX_COLLARS-1:0] build_collars();
+    logic [MAX_COLLARS-1:0] v;
+    for (int c = 0; c < int'(MAX_COLLARS); c++) v[c] = c < int'(NumCollars);
+    return v;
+  endfunction
 
   // CLOCK AND RESETS
   always #(ClkHalf) clk = ~clk;
@@ -170,70 +207,90 @@ module tb_access
   amb_apb_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .pprot          (pprot),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq),
-      .tap_req        (tap_req),
-      .tap_write      (tap_write),
-      .tap_addr       (tap_addr),
-      .tap_wdata      (tap_wdata),
-      .tap_done       (tap_done),
-      .tap_rdata      (tap_rdata),
-      .tap_error      (tap_error),
-      .status_word    (status_word),
-      .run_cfg        (run_cfg),
-      .cmd_run        (cmd_run),
-      .cmd_abort      (cmd_abort),
-      .cmd_keyon      (cmd_keyon),
-      .prog_base      (prog_base),
-      .prog_last      (prog_last),
-      .prog_wr_en     (prog_wr_en),
-      .prog_wr_idx    (prog_wr_idx),
-      .prog_wr_hi     (prog_wr_hi),
-      .prog_wr_data   (prog_wr_data),
-      .prog_rd_idx    (prog_rd_idx),
-      .prog_rd_lo     (prog_rd_lo),
-      .prog_rd_hi     (prog_rd_hi),
-      .sched_busy     (sched_busy),
-      .group_state    (group_state),
-      .group_cycles   (group_cycles),
-      .run_done       (run_done),
-      .run_pass       (run_pass),
-      .collar_done    (collar_done),
-      .collar_fail    (collar_fail),
-      .keyon_active   (keyon_active),
-      .keyon_done     (keyon_done),
-      .keyon_pass     (keyon_pass),
-      .run_cycles     (run_cycles),
-      .keyon_cycles   (keyon_cycles),
-      .evt_timeout    (evt_timeout),
-      .evt_over_budget(evt_over_budget),
-      .fifo_head      (fifo_head),
-      .fifo_head_valid(fifo_head_valid),
-      .fifo_count     (fifo_count),
-      .fifo_overflow  (fifo_overflow),
-      .evt_overflow   (evt_overflow),
-      .fifo_pop       (fifo_pop),
-      .fifo_clear     (fifo_clear),
-      .coll_rd_req    (coll_rd_req),
-      .coll_rd_collar (coll_rd_collar),
-      .coll_rd_addr   (coll_rd_addr),
-      .coll_rd_ack    (coll_rd_ack),
-      .coll_rd_data   (coll_rd_data),
-      .fuse_state     (fuse_state),
-      .fuse_busy      (fuse_busy),
-      .online_active  (online_active),
-      .online_err     (online_err)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .psel                 (psel),
+      .penable              (penable),
+      .pwrite               (pwrite),
+      .paddr                (paddr),
+      .pwdata               (pwdata),
+      .pstrb                (pstrb),
+      .pprot                (pprot),
+      .prdata               (prdata),
+      .pready               (pready),
+      .pslverr              (pslverr),
+      .irq                  (irq),
+      .tap_req              (tap_req),
+      .tap_write            (tap_write),
+      .tap_addr             (tap_addr),
+      .tap_wdata            (tap_wdata),
+      .tap_done             (tap_done),
+      .tap_rdata            (tap_rdata),
+      .tap_error            (tap_error),
+      .status_word          (status_word),
+      .run_cfg              (run_cfg),
+      .cmd_run              (cmd_run),
+      .cmd_abort            (cmd_abort),
+      .cmd_keyon            (cmd_keyon),
+      .prog_base            (prog_base),
+      .prog_last            (prog_last),
+      .prog_wr_en           (prog_wr_en),
+      .prog_wr_idx          (prog_wr_idx),
+      .prog_wr_hi           (prog_wr_hi),
+      .prog_wr_data         (prog_wr_data),
+      .prog_rd_idx          (prog_rd_idx),
+      .prog_rd_lo           (prog_rd_lo),
+      .prog_rd_hi           (prog_rd_hi),
+      .sched_busy           (sched_busy),
+      .group_state          (group_state),
+      .group_cycles         (group_cycles),
+      .run_done             (run_done),
+      .run_pass             (run_pass),
+      .collar_done          (collar_done),
+      .collar_fail          (collar_fail),
+      .keyon_active         (keyon_active),
+      .keyon_done           (keyon_done),
+      .keyon_pass           (keyon_pass),
+      .run_cycles           (run_cycles),
+      .keyon_cycles         (keyon_cycles),
+      .evt_timeout          (evt_timeout),
+      .evt_over_budget      (evt_over_budget),
+      .group_width          (group_width),
+      .group_width_busy     (group_width_busy),
+      .fifo_head            (fifo_head),
+      .fifo_head_valid      (fifo_head_valid),
+      .fifo_count           (fifo_count),
+      .fifo_overflow        (fifo_overflow),
+      .evt_overflow         (evt_overflow),
+      .fifo_pop             (fifo_pop),
+      .fifo_clear           (fifo_clear),
+      .coll_rd_req          (coll_rd_req),
+      .coll_rd_collar       (coll_rd_collar),
+      .coll_rd_addr         (coll_rd_addr),
+      .coll_rd_ack          (coll_rd_ack),
+      .coll_rd_data         (coll_rd_data),
+      .collar_repair_needed (collar_repair_needed),
+      .collar_not_repairable(collar_not_repairable),
+      .cmd_repair_apply     (cmd_repair_apply),
+      .cmd_fuse_program     (cmd_fuse_program),
+      .cmd_fuse_load        (cmd_fuse_load),
+      .fuse_state           (fuse_state),
+      .fuse_busy            (fuse_busy),
+      .fuse_err             (fuse_err),
+      .fuse_records         (fuse_records),
+      .fuse_programmed      (fuse_programmed),
+      .fuse_cycles          (fuse_cycles),
+      .evt_fuse_err         (evt_fuse_err),
+      .cmd_online_start     (cmd_online_start),
+      .cmd_online_stop      (cmd_online_stop),
+      .online_rate          (online_rate),
+      .online_threshold     (online_threshold),
+      .online_mask          (online_mask),
+      .online_active        (online_active),
+      .online_error         (online_error),
+      .online_first_collar  (online_first_collar),
+      .online_passes        (online_passes),
+      .evt_online_err       (evt_online_err)
   );
 
   // SCHEDULER STUB
@@ -290,6 +347,123 @@ module tb_access
     for (int c = 0; c < int'(MAX_COLLARS); c++) begin
       collar_done[c] = 1'b1;
       collar_fail[c] = c % 3 == 1;
+    end
+  end
+
+  // Group widths as the scheduler sums them: partial for width_delay cycles after a start
+  int   width_delay = 8;
+  int   width_left;
+  logic width_summing;
+  logic width_for_keyon;
+
+  function automatic logic [MAX_GROUPS-1:0][BUDGET_W-1:0] widths_of(input logic use_cfg,
+                                                                    input amb_run_cfg_t cfg);
+    logic [MAX_GROUPS-1:0][BUDGET_W-1:0] w;
+    for (int g = 0; g < int'(MAX_GROUPS); g++) w[g] = expected_width(g, use_cfg, cfg);
+    return w;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_width <= widths_of(1'b0, run_cfg);
+      width_summing <= 1'b0;
+      width_for_keyon <= 1'b0;
+      width_left <= 0;
+    end else if (cmd_run || cmd_keyon) begin
+      group_width <= '0;
+      width_summing <= 1'b1;
+      width_for_keyon <= cmd_keyon;
+      width_left <= width_delay;
+    end else if (width_summing) begin
+      if (width_left == 0) begin
+        group_width   <= widths_of(!width_for_keyon, run_cfg);
+        width_summing <= 1'b0;
+      end else begin
+        width_left <= width_left - 1;
+      end
+    end
+  end
+
+  assign group_width_busy = cmd_run || cmd_keyon || width_summing;
+
+  // REPAIR CONTROLLER STUB
+  // A power-up load follows every core reset. Accepted commands keep the controller busy for
+  // fuse_op_length cycles, a load with the state at LOADING.
+  int powerup_length = 12;
+  int fuse_op_length = 30;
+  int fuse_left;
+  int applies_seen = 0;
+  int programs_seen = 0;
+  int loads_seen = 0;
+  amb_fuse_state_e load_result = FUSE_BLANK;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fuse_state <= FUSE_LOADING;
+      fuse_busy  <= 1'b1;
+      fuse_left  <= powerup_length;
+    end else begin
+      if (cmd_repair_apply || cmd_fuse_program || cmd_fuse_load) begin
+        if (fuse_busy) begin
+          $display("%0t ERROR repair command while the controller is busy", $time);
+          errors++;
+        end
+        if (cmd_repair_apply) applies_seen++;
+        if (cmd_fuse_program) programs_seen++;
+        if (cmd_fuse_load) begin
+          loads_seen++;
+          fuse_state <= FUSE_LOADING;
+        end
+        fuse_busy <= 1'b1;
+        fuse_left <= fuse_op_length;
+      end else if (fuse_busy) begin
+        if (fuse_left == 0) begin
+          fuse_busy <= 1'b0;
+          if (fuse_state == FUSE_LOADING) fuse_state <= load_result;
+        end else begin
+          fuse_left <= fuse_left - 1;
+        end
+      end
+    end
+  end
+
+  // ONLINE CONTROLLER STUB
+  // Enabled from a start until online_release cycles after a stop, as collars finish their word.
+  int online_release = 20;
+  int online_left;
+  int starts_seen = 0;
+  int stops_seen = 0;
+  logic online_stopping;
+  logic [15:0] rate_at_start;
+  logic [7:0] threshold_at_start;
+  logic [MAX_COLLARS-1:0] mask_at_start;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      online_active <= 1'b0;
+      online_stopping <= 1'b0;
+      online_left <= 0;
+    end else begin
+      if (cmd_online_start) begin
+        starts_seen++;
+        rate_at_start = online_rate;
+        threshold_at_start = online_threshold;
+        mask_at_start = online_mask;
+        online_active   <= 1'b1;
+        online_stopping <= 1'b0;
+      end
+      if (cmd_online_stop) begin
+        stops_seen++;
+        online_stopping <= 1'b1;
+        online_left <= online_release;
+      end else if (online_stopping) begin
+        if (online_left == 0) begin
+          online_active   <= 1'b0;
+          online_stopping <= 1'b0;
+        end else begin
+          online_left <= online_left - 1;
+        end
+      end
     end
   end
 
@@ -438,7 +612,7 @@ module tb_access
     paddr = addr;
     if (write) begin
       pwdata = wdata;
-      pstrb = 4'hF;
+      pstrb  = 4'hF;
     end
     @(negedge clk);
     penable = 1'b1;
@@ -487,7 +661,7 @@ module tb_access
     tms = tms_value;
     tdi = tdi_value;
     #(TckHalf);
-    tdo_value = tdo;
+    tdo_value   = tdo;
     tdo_enabled = tdo_en;
     if (trst_n && !tdo_en && tdo !== 1'b0) tdo_idle_high++;
     tck = 1'b1;
@@ -676,6 +850,51 @@ module tb_access
     rst_n = 1'b1;
   endtask
 
+  task automatic status_bit_expect(input int unsigned position, input logic expected,
+                                   input string what);
+    logic [31:0] value;
+    apb_read(REG_STATUS, value);
+    check(value[position] == expected, $sformatf(
+          "STATUS bit %0d is %0b: %s", position, expected, what));
+  endtask
+
+  // Every command except ABORT and, where allowed, FIFO_CLEAR and ONLINE_STOP must be rejected
+  // and reach no unit.
+  task automatic reject_all_but_abort(input string what, input logic clear_rejected,
+                                      input logic stop_rejected = 1'b1);
+    int runs;
+    int keyons;
+    int clears;
+    int applies;
+    int programs;
+    int loads;
+    int starts;
+    int stops;
+    runs = runs_seen;
+    keyons = keyons_seen;
+    clears = clears_seen;
+    applies = applies_seen;
+    programs = programs_seen;
+    loads = loads_seen;
+    starts = starts_seen;
+    stops = stops_seen;
+    apb_write(REG_CMD, 32'(CMD_RUN), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_KEYON), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_REPAIR_APPLY), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_FUSE_PROGRAM), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_FUSE_LOAD), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_ONLINE_START), 1'b1);
+    if (clear_rejected) apb_write(REG_CMD, 32'(CMD_FIFO_CLEAR), 1'b1);
+    if (stop_rejected) apb_write(REG_CMD, 32'(CMD_ONLINE_STOP), 1'b1);
+    wait_clk(3);
+    check(
+        runs_seen == runs && keyons_seen == keyons && applies_seen == applies
+          && programs_seen == programs && loads_seen == loads && starts_seen == starts,
+        {"rejected commands reach no unit ", what});
+    check(!clear_rejected || clears_seen == clears, {"FIFO_CLEAR rejected ", what});
+    check(!stop_rejected || stops_seen == stops, {"ONLINE_STOP rejected ", what});
+  endtask
+
   task automatic test_reset_and_first_access();
     logic [31:0] rdata;
     logic error;
@@ -744,7 +963,7 @@ module tb_access
       if (c < int'(NumCollars) || c == int'(NumCollars)) begin
         expected = (c < int'(NumCollars)) ? 32'(CFG.shape[c].group) : 32'd0;
         apb_expect(REG_COLLAR_GROUP + 16'(4 * c), expected, $sformatf("COLLAR_GROUP %0d", c));
-        expected = (c < int'(NumCollars)) ? {30'd0, c % 3 == 1, 1'b1} : 32'd0;
+        expected = (c < int'(NumCollars)) ? {28'd0, c % 4 == 1, c % 2 == 0, c % 3 == 1, 1'b1} : 32'd0;
         apb_expect(REG_COLLAR_STATUS + 16'(4 * c), expected, $sformatf("COLLAR_STATUS %0d", c));
         expected = (c < int'(NumCollars)) ? expected_shape0(c) : 32'd0;
         apb_expect(REG_SHAPE0 + 16'(8 * c), expected, $sformatf("SHAPE0 %0d", c));
@@ -759,7 +978,14 @@ module tb_access
     apb_expect(REG_FIFO_HEAD_REPEAT, 32'd0, "FIFO_HEAD_REPEAT empty");
     apb_expect(REG_FIFO_HEAD_BITS, 32'd0, "FIFO_HEAD_BITS empty");
     apb_expect(REG_PROG_TABLE + 16'd4, 32'd0, "PROG_TABLE 1");
-    apb_expect(REG_ONLINE_CTRL, 32'd0, "ONLINE_CTRL reads 0");
+    apb_expect(REG_ONLINE_CTRL, 32'h0004_0010, "ONLINE_CTRL rate 16, threshold 4");
+    apb_expect(REG_ONLINE_MASK_LO, 32'd0, "ONLINE_MASK_LO");
+    apb_expect(REG_ONLINE_MASK_HI, 32'd0, "ONLINE_MASK_HI");
+    apb_expect(REG_ONLINE_STATUS, 32'd0, "ONLINE_STATUS");
+    apb_expect(REG_FUSE_STATUS, 32'(FUSE_BLANK), "FUSE_STATUS after a blank load");
+    apb_expect(REG_FUSE_CYCLES, 32'd0, "FUSE_CYCLES");
+    check(online_rate == 16'd16 && online_threshold == 8'd4 && online_mask == '0,
+          "active online controls at reset");
   endtask
 
   task automatic test_shadows();
@@ -795,6 +1021,13 @@ module tb_access
     expected_cfg.collar_group[0] = GROUP_ID_W'(NumGroups - 1);
     count_before = runs_seen;
     apb_write(REG_CMD, 32'(CMD_RUN));
+    begin
+      logic [31:0] value;
+      apb_read(REG_GROUP_STATUS, value);
+      check(last_waits >= 4, $sformatf("GROUP_STATUS read waits for the sum, %0d", last_waits));
+      check_value(value, {expected_width(0, 1'b1, expected_cfg), 13'd0, 3'(GSTATE_PASS)},
+                  "GROUP_STATUS 0 read while the widths are summed");
+    end
     wait_clk(2);
     check(runs_seen == count_before + 1, "RUN reaches the scheduler once");
     check(cfg_at_run == expected_cfg, "RUN latches every shadow in the cycle of the command");
@@ -918,14 +1151,18 @@ module tb_access
     apb_write(REG_CMD, 32'd12, 1'b1);
     apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "undefined command");
     apb_write(REG_ERR_STATUS, 32'hF);
-    apb_write(REG_CMD, 32'(CMD_REPAIR_APPLY), 1'b1);
-    apb_write(REG_CMD, 32'(CMD_ONLINE_START), 1'b1);
-    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED, "command not built is rejected");
-    apb_write(REG_ERR_STATUS, 32'hF);
     apb_write(REG_CMD, 32'(CMD_NONE));
     apb_write(REG_FIFO_POP, 32'h0, 1'b1);
-    apb_write(REG_ONLINE_CTRL, 32'h1, 1'b1);
-    apb_expect(REG_ONLINE_CTRL, 32'd0, "ONLINE_CTRL reads 0 without error");
+    apb_write(REG_ONLINE_STATUS, 32'h1, 1'b1);
+    apb_write(REG_FUSE_STATUS, 32'h1, 1'b1);
+    apb_write(REG_FUSE_CYCLES, 32'h1, 1'b1);
+    apb_read(REG_ONLINE_STATUS + 16'd4, value, 1'b1);
+    apb_read(REG_FUSE_CYCLES + 16'd4, value, 1'b1);
+    apb_read(16'h0DFC, value, 1'b1);
+    apb_read(16'h0EFC, value, 1'b1);
+    apb_write(REG_FUSE_CYCLES + 16'd4, 32'h1, 1'b1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "writes to online and fuse status");
+    apb_expect(REG_ONLINE_STATUS, 32'd0, "ONLINE_STATUS unchanged by a write");
     apb_write(REG_ERR_STATUS, 32'hF);
     apb_expect(REG_ERR_STATUS, 32'd0, "ERR_STATUS cleared again");
   endtask
@@ -958,12 +1195,13 @@ module tb_access
     @(negedge clk);
     evt_timeout  = 1'b0;
     evt_overflow = 1'b0;
-    fuse_state   = FUSE_CORRUPT;
+    evt_fuse_err = 1'b1;
+    @(negedge clk);
+    evt_fuse_err = 1'b0;
     wait_clk(3);
     apb_expect(REG_INT_STATUS, 32'h35, "timeout, fuse error and overflow events");
     apb_write(REG_INT_STATUS, 32'h3F);
     apb_expect(REG_INT_STATUS, 32'd0, "all cleared");
-    fuse_state = FUSE_BLANK;
     apb_write(REG_INT_ENABLE, 32'd0);
     stub_pass = 1'b1;
 
@@ -989,27 +1227,57 @@ module tb_access
     apb_expect(REG_ERR_STATUS, 32'd1 << ERR_OVER_BUDGET, "over-budget error");
     apb_write(REG_ERR_STATUS, 32'd1 << ERR_OVER_BUDGET);
     keyon_active = 1'b1;
-    keyon_done = 1'b1;
-    keyon_pass = 1'b1;
-    fuse_busy = 1'b1;
-    online_active = 1'b1;
+    keyon_done   = 1'b1;
+    keyon_pass   = 1'b1;
     wait_clk(2);
     apb_expect(REG_STATUS,
                (32'd1 << ST_DONE) | (32'd1 << ST_KEYON_ACTIVE) | (32'd1 << ST_KEYON_DONE)
-               | (32'd1 << ST_KEYON_PASS) | (32'd1 << ST_ONLINE_ACTIVE) | (32'd1 << ST_FUSE_BUSY)
-               | (32'(FUSE_BLANK) << ST_FUSE_STATE),
-               "key-on, online and fuse status");
+               | (32'd1 << ST_KEYON_PASS) | (32'(FUSE_BLANK) << ST_FUSE_STATE),
+               "key-on status");
     keyon_active = 1'b0;
-    keyon_done = 1'b0;
-    keyon_pass = 1'b0;
-    fuse_busy = 1'b0;
-    online_active = 1'b0;
+    keyon_done   = 1'b0;
+    keyon_pass   = 1'b0;
     @(negedge clk);
-    online_err = 1'b1;
+    evt_online_err = 1'b1;
+    @(negedge clk);
+    evt_online_err = 1'b0;
     wait_clk(2);
     apb_expect(REG_INT_STATUS, 32'd1 << INT_ONLINE_ERR, "online error event");
-    online_err = 1'b0;
+    apb_write(REG_INT_STATUS, 32'd1 << INT_FUSE_ERR);
+    apb_expect(REG_INT_STATUS, 32'd1 << INT_ONLINE_ERR, "W1C of FUSE_ERR leaves ONLINE_ERR");
+    apb_write(REG_INT_STATUS, 32'd1 << INT_ONLINE_ERR);
+    apb_expect(REG_INT_STATUS, 32'd0, "W1C of ONLINE_ERR");
+
+    // A new error event in the cycle of the clearing write is kept, for both new bits
+    for (int b = 0; b < 2; b++) begin
+      apb_write(REG_INT_STATUS, 32'h3F);
+      @(negedge clk);
+      if (b == 0) evt_online_err = 1'b1;
+      else evt_fuse_err = 1'b1;
+      @(negedge clk);
+      evt_online_err = 1'b0;
+      evt_fuse_err   = 1'b0;
+      fork
+        apb_write(REG_INT_STATUS, 32'd1 << ((b == 0) ? INT_ONLINE_ERR : INT_FUSE_ERR));
+        begin
+          do @(negedge clk); while (u_regs.access_state != 2'd1);
+          if (b == 0) evt_online_err = 1'b1;
+          else evt_fuse_err = 1'b1;
+          @(negedge clk);
+          evt_online_err = 1'b0;
+          evt_fuse_err   = 1'b0;
+        end
+      join
+      apb_expect(REG_INT_STATUS, 32'd1 << ((b == 0) ? INT_ONLINE_ERR : INT_FUSE_ERR),
+                 "error event wins over its clear");
+    end
+    apb_write(REG_INT_ENABLE, 32'd1 << INT_FUSE_ERR);
+    wait_clk(2);
+    check(irq, "irq from an enabled fuse error");
     apb_write(REG_INT_STATUS, 32'h3F);
+    wait_clk(2);
+    check(!irq, "irq low after the fuse error is cleared");
+    apb_write(REG_INT_ENABLE, 32'd0);
     apb_expect(REG_RUN_CYCLES, run_cycles, "RUN_CYCLES");
     apb_expect(REG_GROUP_CYCLES + 16'(4 * (NumGroups - 1)), 32'h100 + 32'(NumGroups - 1),
                "GROUP_CYCLES");
@@ -1033,6 +1301,10 @@ module tb_access
     tap_write_expect(REG_CMD, 32'(CMD_RUN), 1'b1, "TAP RUN while busy");
     apb_expect(REG_ERR_STATUS, 32'hB, "TAP rejection is sticky on its own bit");
     check(runs_seen == count_before + 1, "only the first RUN reached the scheduler");
+    apb_write(REG_ERR_STATUS, 32'hF);
+    reject_all_but_abort("while a RUN is busy", 1'b1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED,
+               "repair and online commands rejected");
     count_before = aborts_seen;
     apb_write(REG_CMD, 32'(CMD_ABORT));
     wait_clk(3);
@@ -1065,9 +1337,10 @@ module tb_access
     end
     check(pops_seen == 2 && fifo_queue.size() == 1, "two POP writes removed two records");
     tap_read_expect(REG_FIFO_HEAD_ADDR, 32'(make_record(2).addr), "TAP reads the FIFO head");
+    count_before = clears_seen;
     apb_write(REG_CMD, 32'(CMD_FIFO_CLEAR));
     wait_clk(2);
-    check(clears_seen == 1 && fifo_queue.size() == 0, "FIFO_CLEAR");
+    check(clears_seen == count_before + 1 && fifo_queue.size() == 0, "FIFO_CLEAR");
     apb_write(REG_FIFO_POP, 32'h0, 1'b1);
     for (int n = 0; n < int'(CFG.fifo_depth); n++) fifo_queue.push_back(make_record(n));
     apb_expect(REG_FIFO_STATUS, 32'h200 | 32'(CFG.fifo_depth), "FIFO full");
@@ -1350,6 +1623,233 @@ module tb_access
     end
   endtask
 
+  task automatic test_online();
+    logic [31:0] value;
+    logic [MAX_COLLARS-1:0] present;
+    $display("-- online test registers and commands");
+    present = build_collars();
+    apb_write(REG_ONLINE_CTRL, 32'hFFFF_FFFF);
+    apb_expect(REG_ONLINE_CTRL, 32'h00FF_FFFF, "ONLINE_CTRL keeps bits 23:0");
+    apb_write(REG_ONLINE_CTRL, 32'h0000_2100, 1'b0, 4'b0010);
+    apb_expect(REG_ONLINE_CTRL, 32'h00FF_21FF, "ONLINE_CTRL strobe byte 1");
+    apb_write(REG_ONLINE_CTRL, 32'h0033_0123);
+    apb_write(REG_ONLINE_MASK_LO, 32'hFFFF_FFFF);
+    apb_write(REG_ONLINE_MASK_HI, 32'hFFFF_FFFF);
+    apb_expect(REG_ONLINE_MASK_LO, present[31:0], "ONLINE_MASK_LO, absent collars read 0");
+    apb_expect(REG_ONLINE_MASK_HI, present[63:32], "ONLINE_MASK_HI, absent collars read 0");
+    apb_write(REG_ONLINE_MASK_LO, 32'h8000_0005);
+    apb_write(REG_ONLINE_MASK_HI, 32'h0000_0001);
+    check(online_rate == 16'd16 && online_threshold == 8'd4 && online_mask == '0,
+          "shadow writes leave the active online controls");
+
+    // Start: the shadows go out with the command
+    count_before = starts_seen;
+    apb_write(REG_CMD, 32'(CMD_ONLINE_START));
+    wait_clk(2);
+    check(starts_seen == count_before + 1, "ONLINE_START reaches the controller once");
+    check(rate_at_start == 16'h0123 && threshold_at_start == 8'h33,
+          "ONLINE_START latches rate and threshold");
+    check(mask_at_start == ({32'h1, 32'h8000_0005} & present), "ONLINE_START latches the mask");
+    status_bit_expect(ST_ONLINE_ACTIVE, 1'b1, "online enabled");
+    apb_write(REG_ONLINE_CTRL, 32'h0007_0009);
+    apb_write(REG_ONLINE_MASK_LO, 32'h0000_0003);
+    apb_write(REG_ONLINE_MASK_HI, 32'h0000_0000);
+    apb_expect(REG_ONLINE_CTRL, 32'h0007_0009, "ONLINE_CTRL shadow written while enabled");
+    apb_expect(REG_ONLINE_MASK_LO, 32'h3 & present[31:0], "ONLINE_MASK_LO shadow while enabled");
+    check(
+        online_rate == 16'h0123 && online_threshold == 8'h33
+          && online_mask == ({32'h1, 32'h8000_0005} & present),
+        "shadow writes while enabled leave the active controls");
+
+    // Online status fields
+    online_error = 1'b1;
+    online_first_collar = COLLAR_ID_W'(NumCollars - 1);
+    online_passes = 16'hBEEF;
+    apb_expect(REG_ONLINE_STATUS, {16'hBEEF, 8'd0, 6'(NumCollars - 1), 2'b11},
+               "ONLINE_STATUS fields");
+
+    // Rejections while enabled; FIFO_CLEAR is accepted
+    apb_write(REG_ERR_STATUS, 32'hF);
+    reject_all_but_abort("while online test is enabled", 1'b0, 1'b0);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED, "APB rejections while online");
+    tap_select(IR_REG_ACCESS);
+    tap_write_expect(REG_CMD, 32'(CMD_RUN), 1'b1, "TAP RUN while online test is enabled");
+    tap_write_expect(REG_CMD, 32'(CMD_FUSE_LOAD), 1'b1, "TAP FUSE_LOAD while online enabled");
+    apb_expect(REG_ERR_STATUS, 32'h3, "TAP rejections while online");
+    apb_write(REG_ERR_STATUS, 32'hF);
+    count_before = clears_seen;
+    apb_write(REG_CMD, 32'(CMD_FIFO_CLEAR));
+    wait_clk(2);
+    check(clears_seen == count_before + 1, "FIFO_CLEAR accepted while online test is enabled");
+
+    // Stop: enabled until every collar has released, and commands stay rejected meanwhile
+    online_release = 60;
+    count_before   = stops_seen;
+    apb_write(REG_CMD, 32'(CMD_ONLINE_STOP));
+    wait_clk(2);
+    check(stops_seen == count_before + 1, "ONLINE_STOP reaches the controller once");
+    status_bit_expect(ST_ONLINE_ACTIVE, 1'b1, "online enabled until the collars release");
+    count_before = runs_seen;
+    apb_write(REG_CMD, 32'(CMD_RUN), 1'b1);
+    apb_write(REG_CMD, 32'(CMD_ONLINE_START), 1'b1);
+    check(runs_seen == count_before, "RUN rejected while the collars release");
+    wait (!online_active);
+    wait_clk(2);
+    status_bit_expect(ST_ONLINE_ACTIVE, 1'b0, "online disabled after the release");
+    count_before = stops_seen;
+    apb_write(REG_CMD, 32'(CMD_ONLINE_STOP));
+    wait_clk(3);
+    check(stops_seen == count_before, "ONLINE_STOP with the test not running has no effect");
+    apb_write(REG_ERR_STATUS, 32'hF);
+
+    // A second start takes the shadows written meanwhile
+    count_before = starts_seen;
+    tap_write_expect(REG_CMD, 32'(CMD_ONLINE_START), 1'b0, "TAP ONLINE_START");
+    wait_clk(2);
+    check(starts_seen == count_before + 1, "TAP ONLINE_START reaches the controller");
+    check(
+        rate_at_start == 16'h0009 && threshold_at_start == 8'h07 && mask_at_start == (64'h3 & present),
+        "second ONLINE_START latches the new shadows");
+    online_release = 5;
+    apb_write(REG_CMD, 32'(CMD_ONLINE_STOP));
+    wait (!online_active);
+    wait_clk(2);
+    online_error = 1'b0;
+    online_first_collar = '0;
+    online_passes = '0;
+    apb_expect(REG_ERR_STATUS, 32'd0, "no error left by the online sequence");
+    online_release = 20;
+  endtask
+
+  task automatic test_fuse();
+    logic [31:0] value;
+    $display("-- fuse status, repair commands and their busy rules");
+    fuse_err = FUSE_ERR_RECORD;
+    fuse_records = 10'h2A5;
+    fuse_programmed = 1'b1;
+    fuse_cycles = 32'h0000_0ABC;
+    apb_expect(REG_FUSE_STATUS, {6'd0, 10'h2A5, 8'd0, 4'd5, 1'b1, 1'b0, 2'(FUSE_BLANK)},
+               "FUSE_STATUS fields");
+    apb_expect(REG_FUSE_CYCLES, 32'hABC, "FUSE_CYCLES");
+
+    // REPAIR_APPLY keeps the command path busy until the controller ends. The TAP scans below
+    // take about 500 cycles each.
+    fuse_op_length = 4000;
+    count_before   = applies_seen;
+    apb_write(REG_CMD, 32'(CMD_REPAIR_APPLY));
+    wait_clk(2);
+    check(applies_seen == count_before + 1, "REPAIR_APPLY reaches the controller once");
+    apb_read(REG_STATUS, value);
+    check(value[ST_FUSE_BUSY] && !value[ST_BUSY], "STATUS fuse busy during an apply, not BUSY");
+    apb_read(REG_FUSE_STATUS, value);
+    check(value[2], "FUSE_STATUS busy during an apply");
+    reject_all_but_abort("during REPAIR_APPLY", 1'b1);
+    tap_select(IR_REG_ACCESS);
+    tap_write_expect(REG_CMD, 32'(CMD_FUSE_PROGRAM), 1'b1, "TAP FUSE_PROGRAM during an apply");
+    apb_expect(REG_ERR_STATUS, 32'h3, "apply rejections from both masters");
+    apb_write(REG_ERR_STATUS, 32'hF);
+    count_before = aborts_seen;
+    apb_write(REG_CMD, 32'(CMD_ABORT));
+    wait_clk(2);
+    check(aborts_seen == count_before + 1, "ABORT accepted during an apply");
+    wait (!fuse_busy);
+    wait_clk(3);
+    count_before = clears_seen;
+    apb_write(REG_CMD, 32'(CMD_FIFO_CLEAR));
+    wait_clk(2);
+    check(clears_seen == count_before + 1, "command path free after the apply");
+
+    // FUSE_PROGRAM
+    fuse_op_length = 40;
+    count_before   = programs_seen;
+    tap_write_expect(REG_CMD, 32'(CMD_FUSE_PROGRAM), 1'b0, "TAP FUSE_PROGRAM");
+    check(programs_seen == count_before + 1, "FUSE_PROGRAM reaches the controller once");
+    wait (!fuse_busy);
+    wait_clk(3);
+
+    // FUSE_LOAD: state LOADING, then the outcome
+    load_result  = FUSE_APPLIED;
+    count_before = loads_seen;
+    apb_write(REG_CMD, 32'(CMD_FUSE_LOAD));
+    wait_clk(2);
+    check(loads_seen == count_before + 1, "FUSE_LOAD reaches the controller once");
+    apb_read(REG_STATUS, value);
+    check(value[ST_FUSE_STATE+:2] == FUSE_LOADING && value[ST_FUSE_BUSY], "STATUS during a load");
+    reject_all_but_abort("during FUSE_LOAD", 1'b1);
+    wait (!fuse_busy);
+    wait_clk(3);
+    apb_read(REG_STATUS, value);
+    check(value[ST_FUSE_STATE+:2] == FUSE_APPLIED && !value[ST_FUSE_BUSY], "STATUS after a load");
+    count_before = runs_seen;
+    run_length   = 10;
+    apb_write(REG_CMD, 32'(CMD_RUN));
+    wait_clk(2);
+    check(runs_seen == count_before + 1, "RUN accepted after the load");
+    wait (!sched_busy);
+    wait_clk(4);
+    run_length = 40;
+    apb_write(REG_ERR_STATUS, 32'hF);
+    apb_write(REG_INT_STATUS, 32'h3F);
+    fuse_op_length = 30;
+    load_result = FUSE_BLANK;
+    apb_write(REG_CMD, 32'(CMD_FUSE_LOAD));
+    wait_clk(2);
+    wait (!fuse_busy);
+    wait_clk(3);
+    apb_read(REG_STATUS, value);
+    check(value[ST_FUSE_STATE+:2] == FUSE_BLANK, "STATUS after a load of a blank array");
+    fuse_err = FUSE_ERR_NONE;
+    fuse_records = '0;
+    fuse_programmed = 1'b0;
+    fuse_cycles = '0;
+  endtask
+
+  // The command path is not busy during the power-up load, but test, online and fuse commands
+  // wait for its end.
+  task automatic test_powerup_load();
+    logic [31:0] value;
+    $display("-- commands during the power-up load");
+    powerup_length = 400;
+    core_reset(5);
+    wait (core_rst_n);
+    apb_read(REG_STATUS, value);
+    check(value[ST_FUSE_STATE+:2] == FUSE_LOADING && value[ST_FUSE_BUSY] && !value[ST_BUSY],
+          "STATUS during the power-up load");
+    reject_all_but_abort("during the power-up load", 1'b0, 1'b0);
+    count_before = clears_seen;
+    apb_write(REG_CMD, 32'(CMD_FIFO_CLEAR));
+    wait_clk(2);
+    check(clears_seen == count_before + 1, "FIFO_CLEAR accepted during the power-up load");
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED, "power-up load rejections");
+    check(fuse_busy, "power-up load still running");
+    wait (!fuse_busy);
+    wait_clk(3);
+    count_before = runs_seen;
+    run_length   = 10;
+    apb_write(REG_CMD, 32'(CMD_RUN));
+    wait_clk(2);
+    check(runs_seen == count_before + 1, "RUN accepted after the power-up load");
+    wait (!sched_busy);
+    wait_clk(4);
+    run_length = 40;
+    apb_write(REG_ERR_STATUS, 32'hF);
+    apb_write(REG_INT_STATUS, 32'h3F);
+    powerup_length = 12;
+  endtask
+
+  task automatic test_analysis_status();
+    $display("-- COLLAR_STATUS analysis bits");
+    collar_repair_needed  = ~analysis_pattern(0) & build_collars();
+    collar_not_repairable = '0;
+    for (int c = 0; c <= int'(NumCollars) && c < int'(MAX_COLLARS); c++) begin
+      apb_expect(REG_COLLAR_STATUS + 16'(4 * c),
+                 (c < int'(NumCollars)) ? {28'd0, 1'b0, c % 2 == 1, c % 3 == 1, 1'b1} : 32'd0,
+                 $sformatf("COLLAR_STATUS %0d follows the analysis levels", c));
+    end
+    collar_repair_needed  = analysis_pattern(0);
+    collar_not_repairable = analysis_pattern(1);
+  endtask
+
   task automatic test_same_cycle();
     logic [63:0] value;
     logic [31:0] data;
@@ -1421,6 +1921,9 @@ module tb_access
     test_errors();
     test_interrupts();
     test_busy_commands();
+    test_online();
+    test_fuse();
+    test_analysis_status();
     test_fifo();
     test_collar_window();
     test_tap_basic();
@@ -1428,10 +1931,11 @@ module tb_access
     test_tap_reset_mid_access();
     test_core_reset_mid_access();
     test_reset_parity();
+    test_powerup_load();
     test_same_cycle();
     check(tdo_enable_errors == 0, $sformatf("tdo_en wrong on %0d shift edges", tdo_enable_errors));
-    check(tdo_idle_high == 0, $sformatf("tdo high outside a shift state on %0d edges",
-                                        tdo_idle_high));
+    check(tdo_idle_high == 0, $sformatf("tdo high outside a shift state on %0d edges", tdo_idle_high
+          ));
     wait_clk(10);
     if (errors == 0) begin
       $display("PASS tb_access build %0d: %0d checks", BUILD, checks);

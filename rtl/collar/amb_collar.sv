@@ -1,4 +1,4 @@
-// Collar around one SRAM: link decode, test engine, macro port, comparator and failure capture.
+// Collar around one SRAM: link decode, test engine, macro port, compare, capture, analysis and repair.
 module amb_collar
   import amb_pkg::*;
 #(
@@ -41,6 +41,18 @@ module amb_collar
   localparam logic [5:0] RegDropCount = 6'd2;
   localparam logic [5:0] RegOpCount = 6'd3;
   localparam logic [5:0] RegElemCount = 6'd4;
+  localparam logic [5:0] RegRepairResult = 6'd5;
+  localparam logic [5:0] RegRepairActive = 6'd6;
+  localparam logic [5:0] RegResultRow = 6'd8;  // + k, k < 4
+  localparam logic [5:0] RegResultCol = 6'd12;  // + k, k < 4
+  localparam logic [5:0] RegResultWord = 6'd16;  // + k, k < 8
+  localparam logic [5:0] RegActiveRow = 6'd24;
+  localparam logic [5:0] RegActiveCol = 6'd28;
+  localparam logic [5:0] RegActiveWord = 6'd32;
+  localparam logic [5:0] RegOnlineState = 6'd40;
+  localparam logic [5:0] RegOnlineError = 6'd41;
+  localparam logic [5:0] RegOnlineExp = 6'd42;
+  localparam logic [5:0] RegOnlineObs = 6'd43;
 
   // MODE
   amb_mode_e mode_q;
@@ -59,9 +71,10 @@ module amb_collar
     end
   end
 
-  // The link's own flops close ready in the cycle the mode leaves functional.
+  // The link's own flops close ready in the cycle the mode leaves functional. Online test keeps
+  // the functional port open.
   logic func_open;
-  assign func_open = func_en_q && cmd.func_en && (cmd.mode == MODE_FUNC);
+  assign func_open = func_en_q && cmd.func_en && ((cmd.mode == MODE_FUNC) || (cmd.mode == MODE_ONLINE));
 
   // TEST ENGINE
   logic elem_taken;
@@ -105,8 +118,7 @@ module amb_collar
       .capture_en  (capture_en)
   );
 
-  // MACRO PORT
-  // No repair is loaded yet, so every spare row, IO shift and CAM entry is held empty.
+  // REPAIR REGISTER
   logic test_busy;
   logic test_rd_valid;
   amb_test_rd_t test_rd;
@@ -119,13 +131,53 @@ module amb_collar
   logic [IoW-1:0][ShiftW-1:0] io_wr_shift;
   logic [CamEntries-1:0] cam_valid;
   logic [CamEntries-1:0][MAX_WORD_ADDR_W-1:0] cam_addr;
+  amb_repair_t repair_active;
+  logic repair_applying;
+  logic chain_out_valid;
+  logic chain_out;
 
-  assign spare_row_valid = '0;
-  assign spare_row_addr = '0;
-  assign io_rd_shift = '0;
-  assign io_wr_shift = '0;
-  assign cam_valid = '0;
-  assign cam_addr = '0;
+  logic bira_busy;
+  logic bira_valid;
+  logic bira_repairable;
+  logic bira_overflow;
+  amb_repair_t bira_result;
+  logic bira_uses_spare;
+
+  assign bira_uses_spare = (|bira_result.row_valid) || (|bira_result.col_valid) ||
+      (|bira_result.word_valid);
+
+  amb_repair_reg #(
+      .SHAPE(SHAPE)
+  ) u_repair_reg (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .chain_shift    (cmd.chain_shift),
+      .chain_in       (cmd.chain_in),
+      .chain_out_valid(chain_out_valid),
+      .chain_out      (chain_out),
+      .chain_capture  (cmd.chain_capture),
+      .capture_result (bira_valid && bira_repairable && bira_uses_spare),
+      .result         (bira_result),
+      .chain_apply    (cmd.chain_apply),
+      .active         (repair_active),
+      .applying       (repair_applying),
+      .spare_row_valid(spare_row_valid),
+      .spare_row_addr (spare_row_addr),
+      .io_rd_shift    (io_rd_shift),
+      .io_wr_shift    (io_wr_shift),
+      .cam_valid      (cam_valid),
+      .cam_addr       (cam_addr)
+  );
+
+  // MACRO PORT
+  logic online_busy;
+  logic online_err;
+  logic online_pass;
+  logic [15:0] online_passes;
+  logic online_err_valid;
+  logic [MAX_RAW_ADDR_W-1:0] online_err_addr;
+  logic [31:0] online_misr_exp;
+  logic [31:0] online_misr_obs;
 
   amb_collar_port #(
       .SHAPE     (SHAPE),
@@ -145,6 +197,16 @@ module amb_collar
       .io_wr_shift    (io_wr_shift),
       .cam_valid      (cam_valid),
       .cam_addr       (cam_addr),
+      .online          (cmd.online),
+      .repair_hold     (repair_applying),
+      .online_busy     (online_busy),
+      .online_err      (online_err),
+      .online_pass     (online_pass),
+      .online_passes   (online_passes),
+      .online_err_valid(online_err_valid),
+      .online_err_addr (online_err_addr),
+      .online_misr_exp (online_misr_exp),
+      .online_misr_obs (online_misr_obs),
       .test_valid     (test_valid),
       .test_op        (test_op),
       .test_capture   (capture_en),
@@ -214,6 +276,54 @@ module amb_collar
       .fail_drop   (fail_drop)
   );
 
+  // REDUNDANCY ANALYSIS
+  // A raw run is analysed when it ends normally. The collar reports done only once the analysis
+  // has its result, so software reading after DONE sees it.
+  logic raw_run_q;
+  logic aborted_q;
+  logic engine_done_q;
+  logic analyse;
+  logic analysing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_run_q <= 1'b0;
+      aborted_q <= 1'b0;
+      engine_done_q <= 1'b0;
+      analysing_q <= 1'b0;
+    end else begin
+      engine_done_q <= engine_done;
+      if (cmd.start) begin
+        raw_run_q <= cmd.mode == MODE_RAW;
+        aborted_q <= 1'b0;
+        analysing_q <= 1'b0;
+      end else begin
+        if (cmd.abort_run && engine_busy) aborted_q <= 1'b1;
+        if (analyse) analysing_q <= 1'b1;
+        else if (analysing_q && bira_valid && !bira_busy) analysing_q <= 1'b0;
+      end
+    end
+  end
+
+  assign analyse = engine_done && !engine_done_q && raw_run_q && !aborted_q && !cmd.start;
+
+  amb_bira #(
+      .SHAPE(SHAPE)
+  ) u_bira (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (cmd.start && (cmd.mode == MODE_RAW)),
+      .fail_valid  (cmp_valid && cmp_cmp && cmp_fail && cmp_capture && raw_run_q),
+      .fail_addr   (cmp_tag.addr),
+      .fail_bits   (cmp_bits),
+      .analyse     (analyse),
+      .busy        (bira_busy),
+      .result_valid(bira_valid),
+      .repairable  (bira_repairable),
+      .overflow    (bira_overflow),
+      .result      (bira_result)
+  );
+
   // RUN COUNTERS
   // Counts saturate and clear at the next start.
   logic failed_q;
@@ -239,6 +349,35 @@ module amb_collar
   end
 
   // REGISTER WINDOW
+  function automatic int unsigned count_ones(input logic [7:0] bits);
+    int unsigned n = 0;
+    for (int i = 0; i < 8; i++) n += int'(bits[i]);
+    return n;
+  endfunction
+
+  // Result and active repair entries, zero outside their ranges
+  function automatic logic [31:0] entry_word(input logic [5:0] addr);
+    logic [31:0] word;
+    word = '0;
+    for (int k = 0; k < MAX_SPARE_ROWS; k++) begin
+      if (addr == RegResultRow + 6'(k)) word = {bira_result.row_valid[k], 15'd0, bira_result.row[k]};
+      if (addr == RegActiveRow + 6'(k)) word = {repair_active.row_valid[k], 15'd0, repair_active.row[k]};
+    end
+    for (int k = 0; k < MAX_SPARE_COLS; k++) begin
+      if (addr == RegResultCol + 6'(k)) word = {bira_result.col_valid[k], 23'd0, bira_result.col[k]};
+      if (addr == RegActiveCol + 6'(k)) word = {repair_active.col_valid[k], 23'd0, repair_active.col[k]};
+    end
+    for (int k = 0; k < MAX_SPARE_WORDS; k++) begin
+      if (addr == RegResultWord + 6'(k)) begin
+        word = {bira_result.word_valid[k], 15'd0, bira_result.word[k]};
+      end
+      if (addr == RegActiveWord + 6'(k)) begin
+        word = {repair_active.word_valid[k], 15'd0, repair_active.word[k]};
+      end
+    end
+    return word;
+  endfunction
+
   logic reg_rd_valid_q;
   logic [31:0] reg_rd_data_q;
   logic [31:0] reg_rd_data;
@@ -257,7 +396,31 @@ module amb_collar
       RegDropCount: reg_rd_data = drop_count_q;
       RegOpCount: reg_rd_data = op_count;
       RegElemCount: reg_rd_data = elem_count;
-      default: reg_rd_data = '0;
+      RegRepairResult: begin
+        reg_rd_data[0] = bira_valid;
+        reg_rd_data[1] = bira_valid && bira_repairable;
+        reg_rd_data[2] = bira_valid && bira_overflow;
+        reg_rd_data[6:4] = 3'(count_ones(MAX_SPARE_ROWS'(bira_result.row_valid)));
+        reg_rd_data[10:8] = 3'(count_ones(MAX_SPARE_COLS'(bira_result.col_valid)));
+        reg_rd_data[15:12] = 4'(count_ones(MAX_SPARE_WORDS'(bira_result.word_valid)));
+      end
+      RegRepairActive: begin
+        reg_rd_data[3:0]  = repair_active.row_valid;
+        reg_rd_data[7:4]  = repair_active.col_valid;
+        reg_rd_data[15:8] = repair_active.word_valid;
+      end
+      RegOnlineState: begin
+        reg_rd_data[0] = online_busy;
+        reg_rd_data[1] = online_err;
+        reg_rd_data[31:16] = online_passes;
+      end
+      RegOnlineError: begin
+        reg_rd_data[31] = online_err_valid;
+        reg_rd_data[MAX_RAW_ADDR_W-1:0] = online_err_addr;
+      end
+      RegOnlineExp: reg_rd_data = online_misr_exp;
+      RegOnlineObs: reg_rd_data = online_misr_obs;
+      default: reg_rd_data = entry_word(cmd.reg_rd_addr);
     endcase
   end
 
@@ -271,38 +434,40 @@ module amb_collar
     end
   end
 
-  // Online controls and chain strobes have no load until those units are built.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_cmd;
-  assign unused_cmd = ^{cmd.online, cmd.chain_shift, cmd.chain_in, cmd.chain_capture, cmd.chain_apply};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // RESPONSE
-  // Online test and the repair chain are not built in the collar, so their fields stay low.
   always_comb begin
     rsp = '0;
     rsp.elem_taken = elem_taken;
-    rsp.done = engine_done;
+    rsp.done = engine_done && !analysing_q && !analyse;
     rsp.fail = failed_q;
-    rsp.busy = engine_busy;
+    rsp.busy = engine_busy || analysing_q;
     rsp.stalled = engine_stalled;
-    rsp.ready_for_start = !engine_busy && !test_busy;
+    rsp.ready_for_start = !engine_busy && !test_busy && !analysing_q && !online_busy;
     rsp.reg_rd_valid = reg_rd_valid_q;
     rsp.reg_rd_data = reg_rd_data_q;
     rsp.fail_drop = fail_drop;
     rsp.rerun = engine_rerun;
+    rsp.chain_out_valid = chain_out_valid;
+    rsp.chain_out = chain_out;
+    rsp.repair_needed = bira_valid && bira_repairable && bira_uses_spare;
+    rsp.not_repairable = bira_valid && !bira_repairable;
+    rsp.online_busy = online_busy;
+    rsp.online_err = online_err;
+    rsp.online_pass = online_pass;
   end
 
   // ASSERTIONS
   // The reset also disables the assertions, which the linter counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_n)
-      (func_req.rd_valid && func_rsp.rd_ready) |-> (mode_q == MODE_FUNC));
+      (func_req.rd_valid && func_rsp.rd_ready) |-> ((mode_q == MODE_FUNC) || (mode_q == MODE_ONLINE)));
   assert property (@(posedge clk) disable iff (!rst_n)
-      (func_req.wr_valid && func_rsp.wr_ready) |-> (mode_q == MODE_FUNC));
+      (func_req.wr_valid && func_rsp.wr_ready) |-> ((mode_q == MODE_FUNC) || (mode_q == MODE_ONLINE)));
   assert property (@(posedge clk) disable iff (!rst_n) !func_en_q |-> !func_rsp.rd_ready);
   assert property (@(posedge clk) disable iff (!rst_n) cmd.reg_rd_valid |=> rsp.reg_rd_valid);
   assert property (@(posedge clk) disable iff (!rst_n) fail_drop |-> !diag_q);
+  assert property (@(posedge clk) disable iff (!rst_n) analyse |=> analysing_q || cmd.start);
+  assert property (@(posedge clk) disable iff (!rst_n) repair_applying |-> !func_rsp.rd_ready);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -2,7 +2,11 @@
 amb_addr_scramble.sv
 amb_repair_steer.sv
 amb_word_cam.sv
+amb_repair_reg.sv
+amb_transparent.sv
 amb_collar_port.sv
 amb_compare.sv
 amb_fail_capture.sv
+amb_bira_rowcol.sv
+amb_bira.sv
 amb_collar.sv

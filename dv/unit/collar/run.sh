@@ -11,16 +11,18 @@ status=0
 
 port_sources=(
   "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_repair_steer.sv"
-  "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_collar_port.sv" "$rtl/collar/amb_compare.sv"
+  "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_port.sv"
+  "$rtl/collar/amb_compare.sv"
   "$rtl/collar/amb_fail_capture.sv" "$here/amb_collar_tb_sram.sv"
   "$here/tb_amb_collar_port_harness.sv" "$here/tb_amb_collar_port.sv"
 )
 collar_sources=(
-  -F "$rtl/collar/collar.f" "$here/amb_collar_tb_sram.sv" "$here/tb_amb_collar_harness.sv"
-  "$here/tb_amb_collar.sv"
+  -F "$rtl/common/common.f" -F "$rtl/collar/collar.f" "$here/amb_collar_tb_sram.sv"
+  "$here/tb_amb_collar_harness.sv" "$here/tb_amb_collar.sv"
 )
 
-# The testbench is not held to the RTL lint rules, so its warnings stay in the build log.
+# The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The
+# benches run in seconds, so their C++ compiles unoptimised.
 run() {
   local top=$1
   shift
@@ -28,6 +30,7 @@ run() {
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module "$top" \
+    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
     -Mdir "$dir/obj" -o tb -F "$rtl/pkg/pkg.f" "$@" >"$dir/build.log" 2>&1; then
     echo "FAIL $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1
@@ -42,6 +45,8 @@ run() {
   fi
 }
 
+# FAIL_FAST stops at the first failing bench.
 run tb_amb_collar_port "${port_sources[@]}"
+[ -n "${FAIL_FAST:-}" ] && [ $status -ne 0 ] && exit $status
 run tb_amb_collar "${collar_sources[@]}"
 exit $status

@@ -22,6 +22,7 @@ module tb_amb_collar_harness
   localparam int unsigned SpareMacroWords = (SpareRows > 0) ? SpareRows * Mux : 1;
   localparam int unsigned Lat = int'(SHAPE.read_lat);
   localparam int unsigned QueueDepth = 10 + Lat;
+  localparam logic [5:0] UnusedWords[3] = '{6'd7, 6'd44, 6'd63};
 
   // DUT SIGNALS
   logic rst_n;
@@ -322,8 +323,12 @@ module tb_amb_collar_harness
       error($sformatf("%s: OP_COUNT %0d, expected %0d", what, data, ops));
     reg_read(6'd4, data);
     if (data != march.size()) error($sformatf("%s: ELEM_COUNT %0d", what, data));
-    reg_read(6'd9, data);
-    if (data != 0) error($sformatf("%s: unused register reads %h", what, data));
+    // Words 7 and 44 to 63 are unused and read 0; 8 up hold the analysis result
+    foreach (UnusedWords[i]) begin
+      reg_read(UnusedWords[i], data);
+      if (data != 0)
+        error($sformatf("%s: unused register %0d reads %h", what, UnusedWords[i], data));
+    end
   endtask
 
   task automatic check_cleared(logic raw);

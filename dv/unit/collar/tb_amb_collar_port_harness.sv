@@ -97,7 +97,17 @@ module tb_amb_collar_port_harness
       .mem_req        (mem_req),
       .mem_rsp        (mem_rsp),
       .spare_req      (spare_req),
-      .spare_rsp      (spare_rsp)
+      .spare_rsp      (spare_rsp),
+      .online         ('0),
+      .repair_hold    (1'b0),
+      .online_busy    (),
+      .online_err     (),
+      .online_pass    (),
+      .online_passes  (),
+      .online_err_valid(),
+      .online_err_addr(),
+      .online_misr_exp(),
+      .online_misr_obs()
   );
 
   amb_compare #(

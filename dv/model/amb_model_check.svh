@@ -494,6 +494,49 @@ class amb_model_check;
     check(cycles >= 655360, "maximum shape key-on");
   endfunction
 
+  // FUSE IMAGE
+  // CRC known answers, then random images of the default build round-trip through the decoder,
+  // and single changes make them corrupt with the right code.
+  function void test_fuse_image();
+    amb_cfg_t cfg = amb_build(BUILD_DEFAULT);
+    amb_chain_map map = new(cfg);
+    amb_repair_t states[];
+    amb_repair_t back[];
+    bit [31:0] image[$];
+    bit [31:0] fuse[];
+    amb_fuse_err_e err;
+    int unsigned records;
+    amb_fuse_state_e state;
+    check(amb_fuse_image::self_check() == 0, "CRC-32 known answers");
+    check(map.num_entries() == 81 && map.bits == cfg_chain_w(cfg),
+          $sformatf("default chain: %0d entries, %0d bits", map.num_entries(), map.bits));
+    states = new[cfg.num_collars];
+    for (int trial = 0; trial < 4; trial++) begin
+      int unsigned used = 0;
+      foreach (states[c]) begin
+        states[c] = amb_fuse_image::random_state(cfg.shape[c], trial == 0);
+        used += amb_fuse_image::used_entries(states[c]);
+      end
+      amb_fuse_image::encode(map, states, image);
+      check(image.size() == used + 2 && image[0] == {FUSE_MAGIC, 16'(used)}, "image size and header");
+      fuse = new[FUSE_WORDS];
+      foreach (image[w]) fuse[w] = image[w];
+      state = amb_fuse_image::decode(map, fuse, back, err, records);
+      check(state == FUSE_APPLIED && err == FUSE_ERR_NONE && records == used && back == states,
+            $sformatf("image of %0d records decodes to the states it was made from", used));
+      fuse[1 + $urandom_range(used)] ^= 32'h1 << $urandom_range(15);
+      state = amb_fuse_image::decode(map, fuse, back, err, records);
+      check(state == FUSE_CORRUPT && (err == FUSE_ERR_CRC || err == FUSE_ERR_RECORD),
+            "a flipped value or CRC bit is corrupt");
+    end
+    fuse = new[FUSE_WORDS];
+    state = amb_fuse_image::decode(map, fuse, back, err, records);
+    check(state == FUSE_BLANK && err == FUSE_ERR_NONE, "a blank array loads nothing");
+    fuse[0] = {FUSE_MAGIC, 16'd82};
+    state = amb_fuse_image::decode(map, fuse, back, err, records);
+    check(state == FUSE_CORRUPT && err == FUSE_ERR_COUNT, "82 records is more than the chain");
+  endfunction
+
   function int run_all();
     errors = 0;
     checks = 0;
@@ -508,6 +551,7 @@ class amb_model_check;
     test_hammer();
     test_retention_disturb();
     test_schedule();
+    test_fuse_image();
     return errors;
   endfunction
 endclass

@@ -10,6 +10,10 @@ package amb_model_pkg;
   `include "amb_march_prog.svh"
   `include "amb_march_interp.svh"
   `include "amb_sched_model.svh"
+  `include "amb_fault_lines.svh"
+  `include "amb_fuse_image.svh"
+  `include "amb_online_model.svh"
+  `include "amb_model_repair.svh"
   `include "amb_model_check.svh"
 
   // SRAM MODEL REGISTRY

@@ -363,6 +363,21 @@ package amb_tb_pkg;
     int unsigned addr_hi;  // inclusive
     bit random_be = 1'b1;
 
+    // Wait measurement: cycles from the cycle a request is presented to its acceptance
+    longint unsigned rd_present;
+    longint unsigned wr_present;
+    int unsigned worst_wait = 0;
+    int unsigned waits_over = 0;  // accepted requests that waited more than wait_limit
+    int unsigned wait_limit = 2;
+    bit check_waits = 1'b0;  // report every wait over wait_limit as an error
+
+    // 1R1W order: a read and a write of one word presented together are accepted together, and
+    // ones presented in different cycles are accepted in presented order. A same-cycle pair then
+    // returns the old value only.
+    bit check_order = 1'b0;
+    int unsigned same_cycle_pairs = 0;
+    int unsigned ordered_pairs = 0;
+
     // Shadow of the memory, per byte known or not
     logic [MAX_DATA_W-1:0] mem[int unsigned];
     logic [MAX_BE_W-1:0] mem_known[int unsigned];
@@ -483,6 +498,66 @@ package amb_tb_pkg;
       return (queue.size() == 0) && !rd_held && !wr_held && (rd_expect.size() == 0);
     endfunction
 
+    function void reset_waits();
+      worst_wait = 0;
+      waits_over = 0;
+      same_cycle_pairs = 0;
+      ordered_pairs = 0;
+    endfunction
+
+    function void note_wait(input string what, input int unsigned addr,
+                            input longint unsigned presented);
+      int unsigned waited = int'(vif.cycle - presented);
+      if (waited > worst_wait) worst_wait = waited;
+      if (waited == wait_limit + 1) begin
+        waits_over++;
+        if (check_waits)
+          amb_report::error($sformatf("collar %0d: functional %s of word %0d waited %0d cycles",
+                                      idx, what, addr, waited));
+      end
+    endfunction
+
+    // A request still waiting counts once it passes the limit, so that a port that never
+    // accepts shows up too
+    function void note_waiting(input bit rd_accept, input bit wr_accept);
+      if (rd_held && !rd_accept && int'(vif.cycle - rd_present) == wait_limit + 1) begin
+        worst_wait = wait_limit + 1 > worst_wait ? wait_limit + 1 : worst_wait;
+        waits_over++;
+        if (check_waits)
+          amb_report::error($sformatf("collar %0d: functional read of word %0d waits over %0d cycles",
+                                      idx, rd_op.addr, wait_limit));
+      end
+      if (wr_held && !wr_accept && int'(vif.cycle - wr_present) == wait_limit + 1) begin
+        worst_wait = wait_limit + 1 > worst_wait ? wait_limit + 1 : worst_wait;
+        waits_over++;
+        if (check_waits)
+          amb_report::error($sformatf("collar %0d: functional write of word %0d waits over %0d cycles",
+                                      idx, wr_op.addr, wait_limit));
+      end
+    endfunction
+
+    // Accepts of one cycle against the order the requests were presented in
+    function void check_pair_order(input bit rd_accept, input bit wr_accept);
+      if (!dual || !check_order || !rd_held || !wr_held || rd_op.addr != wr_op.addr) return;
+      if (rd_present == wr_present) begin
+        if (rd_accept != wr_accept)
+          amb_report::error($sformatf(
+                            "collar %0d: read and write of word %0d presented together, only the %s accepted",
+                            idx, rd_op.addr, rd_accept ? "read" : "write"));
+        else if (rd_accept) same_cycle_pairs++;
+      end else if (rd_accept && !wr_accept && wr_present < rd_present) begin
+        amb_report::error($sformatf(
+                          "collar %0d: read of word %0d accepted ahead of the write presented %0d cycles before it",
+                          idx, rd_op.addr, rd_present - wr_present));
+      end else if (wr_accept && !rd_accept && rd_present < wr_present) begin
+        amb_report::error($sformatf(
+                          "collar %0d: write of word %0d accepted ahead of the read presented %0d cycles before it",
+                          idx, wr_op.addr, wr_present - rd_present));
+      end else if (rd_accept || wr_accept) begin
+        ordered_pairs++;
+      end
+    endfunction
+
     function void drop_all();
       queue.delete();
       rd_held = 1'b0;
@@ -548,7 +623,11 @@ package amb_tb_pkg;
       bit rd_accept;
       bit wr_accept;
       forever begin
+        bit rd_was_held;
+        bit wr_was_held;
         @(negedge vif.clk);
+        rd_was_held = rd_held;
+        wr_was_held = wr_held;
 
         // Reset drops reads in flight, and writes just before it may or may not land
         if (vif.rst_n !== 1'b1) begin
@@ -588,6 +667,8 @@ package amb_tb_pkg;
             wr_held = 1'b1;
           end
         end
+        if (rd_held && !rd_was_held) rd_present = vif.cycle;
+        if (wr_held && !wr_was_held) wr_present = vif.cycle;
         req = '0;
         req.rd_valid = rd_held;
         req.rd_addr = MAX_WORD_ADDR_W'(rd_op.addr);
@@ -613,6 +694,10 @@ package amb_tb_pkg;
         check_return(rsp);
         rd_accept = rd_held && rsp.rd_ready === 1'b1;
         wr_accept = wr_held && rsp.wr_ready === 1'b1;
+        check_pair_order(rd_accept, wr_accept);
+        note_waiting(rd_accept, wr_accept);
+        if (rd_accept) note_wait("read", rd_op.addr, rd_present);
+        if (wr_accept) note_wait("write", wr_op.addr, wr_present);
         if (rd_accept) begin
           expect_rd.due = vif.cycle + lat;
           expect_rd.addr = rd_op.addr;
@@ -620,7 +705,7 @@ package amb_tb_pkg;
           expect_rd.known = known_bits(rd_op.addr);
           expect_rd.has_alt = 1'b0;
           if (wr_accept && wr_op.addr == rd_op.addr) begin
-            expect_rd.has_alt = 1'b1;
+            expect_rd.has_alt = !check_order;
             apply_write(wr_op);
             expect_rd.alt_data  = shadow(rd_op.addr);
             expect_rd.alt_known = known_bits(rd_op.addr);
@@ -663,6 +748,44 @@ package amb_tb_pkg;
       util_pct = 0;
       wait_idle(max_cycles);
     endtask
+  endclass
+
+  // FUSE ARRAY BACKDOOR AND PORT LOG
+  // Tests queue operations on the fuse model here, and the testbench top carries them out at the
+  // next falling clock edge. The top also logs every request the array accepts.
+  typedef enum {
+    FUSE_OP_BLANK,
+    FUSE_OP_BURN,
+    FUSE_OP_READ_ALL,
+    FUSE_OP_READ_LATENCY,
+    FUSE_OP_STALL
+  } amb_fuse_op_e;
+
+  typedef struct {
+    amb_fuse_op_e op;
+    int unsigned addr;
+    logic [31:0] value;
+  } amb_fuse_op_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    bit write;
+    int unsigned addr;
+    logic [31:0] wdata;
+  } amb_fuse_txn_t;
+
+  class amb_fuse_backdoor;
+    static amb_fuse_op_t ops[$];
+    static logic [31:0] image[FUSE_WORDS];  // contents at the last FUSE_OP_READ_ALL
+    static amb_fuse_txn_t log[$];
+
+    static function void push(amb_fuse_op_e op, int unsigned addr = 0, logic [31:0] value = '0);
+      amb_fuse_op_t entry;
+      entry.op = op;
+      entry.addr = addr;
+      entry.value = value;
+      ops.push_back(entry);
+    endfunction
   endclass
 
   // ENVIRONMENT
@@ -775,6 +898,35 @@ package amb_tb_pkg;
 
     task automatic stop_traffic();
       foreach (func[i]) func[i].stop();
+    endtask
+
+    // FUSE ARRAY
+    task automatic fuse_sync();
+      while (amb_fuse_backdoor::ops.size() != 0) @(negedge vif.clk);
+      @(negedge vif.clk);
+    endtask
+
+    task automatic fuse_blank();
+      amb_fuse_backdoor::push(FUSE_OP_BLANK);
+      fuse_sync();
+    endtask
+
+    // Programs the words from address 0 up; programming only sets bits
+    task automatic fuse_burn(input bit [31:0] words[$], input int unsigned base = 0);
+      foreach (words[w]) amb_fuse_backdoor::push(FUSE_OP_BURN, base + w, words[w]);
+      fuse_sync();
+    endtask
+
+    task automatic fuse_read(output bit [31:0] words[]);
+      amb_fuse_backdoor::push(FUSE_OP_READ_ALL);
+      fuse_sync();
+      words = new[FUSE_WORDS];
+      foreach (words[w]) words[w] = amb_fuse_backdoor::image[w];
+    endtask
+
+    task automatic fuse_stall(input int unsigned percent);
+      amb_fuse_backdoor::push(FUSE_OP_STALL, 0, 32'(percent));
+      fuse_sync();
     endtask
   endclass
 

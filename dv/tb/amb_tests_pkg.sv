@@ -8,5 +8,7 @@ package amb_tests_pkg;
   `include "march_tests.svh"
 `endif
   `include "sched_tests.svh"
+  `include "repair_tests.svh"
+  `include "online_tests.svh"
 
 endpackage

@@ -154,6 +154,29 @@ module tb_top
       .rsp_rdata(fuse_rsp_rdata)
   );
 
+  // FUSE BACKDOOR AND PORT LOG
+  always @(negedge tif.clk) begin
+    while (amb_fuse_backdoor::ops.size() != 0) begin
+      amb_fuse_op_t op;
+      op = amb_fuse_backdoor::ops.pop_front();
+      case (op.op)
+        FUSE_OP_BLANK: fuse.blank();
+        FUSE_OP_BURN: fuse.burn(op.addr, op.value);
+        FUSE_OP_READ_ALL: for (int w = 0; w < FUSE_WORDS; w++) amb_fuse_backdoor::image[w] = fuse.peek(w);
+        FUSE_OP_READ_LATENCY: fuse.read_latency = op.value;
+        default: fuse.stall_percent = op.value;
+      endcase
+    end
+    if (fuse_req_valid === 1'b1 && fuse_req_ready === 1'b1) begin
+      amb_fuse_txn_t txn;
+      txn.cycle = tif.cycle;
+      txn.write = fuse_req_write;
+      txn.addr = fuse_req_addr;
+      txn.wdata = fuse_req_wdata;
+      amb_fuse_backdoor::log.push_back(txn);
+    end
+  end
+
   // WATCHDOG
   always @(posedge tif.clk) begin
     if (tif.cycle > max_cycles) begin
@@ -170,6 +193,8 @@ module tb_top
     if (test == null) test = amb_march_test_create(name);
 `endif
     if (test == null) test = amb_sched_test_create(name);
+    if (test == null) test = amb_repair_test_create(name);
+    if (test == null) test = amb_online_test_create(name);
     return test;
   endfunction
 

@@ -149,7 +149,9 @@ class amb_test_idcode_bypass extends amb_access_test;
     env.tap.read_status(value);
     check(value[31] == 1'b0, "TAP STATUS bit 31 set while the core is in reset");
     env.release_core();
-    wait_clk(20);
+    // The fuse load changes STATUS just after the release, and a steady word shows within five
+    // TCK periods (about 45 cycles)
+    wait_clk(60);
     env.tap.read_status(value);
     check(value[31] == 1'b1, "TAP STATUS bit 31 clear after the core left reset");
     check(env.vif.tdo_idle_high == 0, $sformatf(
@@ -256,8 +258,12 @@ class amb_test_reg_reset extends amb_access_test;
     for (int unsigned k = 0; k < USER_PROGS; k++) begin
       add(REG_PROG_TABLE + 16'(4 * k), 0, '1, $sformatf("PROG_TABLE[%0d]", k));
     end
-    add(REG_ONLINE_CTRL, 0, '1, "ONLINE_CTRL");
+    add(REG_ONLINE_CTRL, 32'h0004_0010, '1, "ONLINE_CTRL");
+    add(REG_ONLINE_MASK_LO, 0, '1, "ONLINE_MASK_LO");
+    add(REG_ONLINE_MASK_HI, 0, '1, "ONLINE_MASK_HI");
     add(REG_ONLINE_STATUS, 0, '1, "ONLINE_STATUS");
+    // Blank fuse array: state blank, not busy, not programmed, no error, no records
+    add(REG_FUSE_STATUS, 32'(FUSE_BLANK), '1, "FUSE_STATUS");
   endfunction
 
   virtual task run();
@@ -282,7 +288,7 @@ class amb_test_reg_reset extends amb_access_test;
         16'h0180,
         16'h0900,
         16'h0C10,
-        16'h0E00,
+        16'h0E08,
         16'h2000,
         16'h8000,
         16'hFFFC
@@ -618,13 +624,9 @@ class amb_test_cmd_busy extends amb_access_test;
     end
     expect_err_status(32'(1) << ERR_ILLEGAL_WRITE, "after undefined commands");
     clear_err_status();
-    for (int unsigned code = 5; code < 10; code++) begin
-      reg_write(REG_CMD, code, amb_via_e'(code % 2));
-      check(last_err, $sformatf("command %0d, not built, answered without an error", code));
-    end
-    expect_err_status((32'(1) << ERR_APB_CMD_REJECTED) | (32'(1) << ERR_TAP_CMD_REJECTED),
-                      "after commands that are not built");
-    clear_err_status();
+    command(CMD_ONLINE_STOP);
+    check(!last_err, "ONLINE_STOP while online test is off answered PSLVERR");
+    expect_err_status(0, "after ONLINE_STOP while online test is off");
     command(CMD_ABORT);
     check(!last_err, "ABORT while idle answered PSLVERR");
     expect_err_status(0, "after ABORT while idle");
@@ -634,8 +636,10 @@ class amb_test_cmd_busy extends amb_access_test;
     check(last_err, "POP of an empty FIFO answered without PSLVERR");
     fifo_pop(VIA_TAP);
     check(last_err, "TAP POP of an empty FIFO reported no error");
-    reg_write(16'h0D00, 32'h1);
-    check(last_err, "write to the reserved online block answered without PSLVERR");
+    reg_write(REG_ONLINE_STATUS, 32'h1);
+    check(last_err, "write to ONLINE_STATUS answered without PSLVERR");
+    reg_write(REG_FUSE_STATUS, 32'h1, VIA_TAP);
+    check(last_err, "TAP write to FUSE_STATUS reported no error");
     reg_write(REG_GROUP_CFG, group_cfg_word(1'b1, 4'd5, MODE_REPAIRED, 1'b0), VIA_TAP);
     check(last_err, "TAP GROUP_CFG with program 5 reported no error");
     clear_err_status();

@@ -1,0 +1,65 @@
+[tasks]
+wait_sp1 wait
+wait_sp2 wait
+wait_dual1 wait
+read_sp1 read proved
+read_sp2 read bounded
+read_dual1 read bounded
+restore_sp1 restore proved
+restore_sp2 restore bounded
+restore_dual1 restore bounded
+cover_sp1 cover
+cover_sp2 cover
+cover_dual1 cover
+
+[options]
+wait: mode prove
+proved: mode prove
+bounded: mode bmc
+bounded: depth 12
+cover: mode cover
+cover: depth 20
+
+[engines]
+wait: abc pdr
+proved: abc pdr
+bounded: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+wait_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+wait_sp1: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+wait_sp2: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+wait_sp2: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+wait_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+wait_dual1: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+read_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+read_sp1: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+read_sp2: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+read_sp2: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+read_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+read_dual1: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+restore_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+restore_sp1: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+restore_sp2: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+restore_sp2: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+restore_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+restore_dual1: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+cover_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+cover_sp1: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+cover_sp2: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+cover_sp2: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+cover_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+cover_dual1: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+prep -top amb_online_formal
+
+[files]
+../../rtl/pkg/amb_pkg.sv
+../../rtl/collar/amb_addr_scramble.sv
+../../rtl/collar/amb_word_cam.sv
+../../rtl/collar/amb_repair_steer.sv
+../../rtl/collar/amb_transparent.sv
+../../rtl/collar/amb_collar_port.sv
+online/amb_online_shell.sv
+online/amb_online_check.sv
+online/amb_online_formal.sv

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds one testbench binary per build and runs every line of dv/tests/cases/*.list.
+# Builds one testbench binary per build and runs every line of dv/tests/cases/*.list and every unit bench.
 set -u -o pipefail
 cd "$(dirname "$0")/.."
 root=$(pwd)
@@ -12,13 +12,27 @@ esac
 JOBS=${JOBS:-2}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-1800}
+UNIT_TIMEOUT=${UNIT_TIMEOUT:-1800}
 
 # Optional: TESTS (a regular expression on test names) and TEST_BUILDS (build numbers) run a
-# subset, RTL_F names another RTL file list and CXX_OPT another C++ optimisation level.
+# subset, UNITS names the unit benches to run ("all" by default, "none" for none), RTL_F names
+# another RTL file list, and CXX_OPT / CXX_OPT_WIDE set the C++ optimisation of the per-cycle
+# code of the builds up to 16 collars and of the 64-collar build. On build 0, -O1 compiles in
+# less than half the time of -O2 and its tests run at most twice as long, which is far less.
 RTL_F=${RTL_F:-rtl/amb.f}
-CXX_OPT=${CXX_OPT:--O2}
+CXX_OPT=${CXX_OPT:--O1}
+CXX_OPT_WIDE=${CXX_OPT_WIDE:--O0}
 out="$BUILD_DIR/tests"
-mkdir -p "$out"
+mkdir -p "$out/run" "$out/unit"
+
+# The Verilator runtime library is the same in every build, so within one tree it is compiled
+# once through ccache when ccache is installed. The cache lives in the build folder.
+if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$BUILD_DIR/ccache}
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+  export CCACHE_NOHASHDIR=1
+fi
 
 # TEST LIST
 # Lines are "BUILD TESTNAME SEED"; blank lines and # comments are skipped.
@@ -38,13 +52,30 @@ for list in dv/tests/cases/*.list; do
     tests+=("$build $name $seed")
   done <"$list"
 done
-if [ ${#tests[@]} -eq 0 ]; then
+
+# UNIT TESTBENCHES
+# Every dv/unit/<name>/run.sh builds and runs its own bench and exits non-zero on a failure.
+unit_names=()
+unit_missing=()
+for dir in dv/unit/*/; do
+  [ -d "$dir" ] || continue
+  name=$(basename "$dir")
+  if [ "${UNITS:-all}" != all ] && ! [[ " ${UNITS:-} " == *" $name "* ]]; then continue; fi
+  if [ -f "$dir/run.sh" ]; then
+    unit_names+=("$name")
+  else
+    unit_missing+=("$name")
+  fi
+done
+
+if [ ${#tests[@]} -eq 0 ] && [ ${#unit_names[@]} -eq 0 ]; then
   echo "FAIL no tests found in dv/tests/cases/*.list"
   echo "0 passed, 1 failed"
   exit 1
 fi
-# Largest builds first (64 collars, then 16), so the longest compiles do not start last
-builds=$(printf '%s\n' "${tests[@]}" | awk '{print $1}' | sort -un |
+
+# The 64-collar build compiles first, then the 16-collar one, because they take longest.
+builds=$(printf '%s\n' "${tests[@]}" | awk 'NF {print $1}' | sort -un |
   awk '{print ($1 == 4 ? 0 : $1 == 0 ? 1 : 2), $1}' | sort -n -k1,1 -k2,2 | awk '{print $2}')
 
 # SOURCES
@@ -60,55 +91,41 @@ defines=()
 sources+=(dv/tb/amb_tb_if.sv dv/tb/amb_tb_pkg.sv dv/tb/amb_tests_pkg.sv dv/tb/tb_top.sv
   dv/tb/amb_bitbang.c)
 
-# BUILDS
-# The testbench classes are not held to the RTL lint rules, so warnings go to the build log
-# and do not stop the build (-Wno-fatal). Builds run one at a time, largest first, each
-# compiling its files in parallel.
+# TASKS
+# Builds, unit benches and test runs share JOBS slots. The long tasks (builds and unit benches)
+# start first, and a test starts as soon as its build is done and a slot is free.
+# The testbench classes are not held to the RTL lint rules, so warnings go to the build log and
+# do not stop the build (-Wno-fatal). Code that runs once at start-up is compiled unoptimised.
 build_one() {
   local b=$1
   local dir="$out/b$b"
+  local opt=$CXX_OPT
+  [ "$b" = 4 ] && opt=$CXX_OPT_WIDE
   mkdir -p "$dir"
   rm -f "$dir/obj/tb"
-  # The 64-collar build is about 60 MB of C++ and runs only short tests, so it compiles unoptimised.
-  local opt=$CXX_OPT
-  [ "$b" = 4 ] && opt=${CXX_OPT_WIDE:--O0}
+  local start=$SECONDS
   timeout "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
     --top-module tb_top -GBUILD="$b" +incdir+dv/tests +incdir+dv/tb +incdir+dv/model \
     "${defines[@]}" "${sources[@]}" \
-    -CFLAGS "$opt" --build-jobs "$JOBS" -Mdir "$dir/obj" -o tb \
+    -MAKEFLAGS OPT_FAST="$opt" -MAKEFLAGS OPT_SLOW=-O0 --build-jobs "$JOBS" -Mdir "$dir/obj" -o tb \
     >"$dir/build.log" 2>&1
-  echo $? >"$dir/build.rc"
+  local rc=$?
+  echo "build $b $((SECONDS - start))" >>"$out/times.txt"
+  echo $rc >"$dir/build.rc.tmp" && mv "$dir/build.rc.tmp" "$dir/build.rc"
 }
 
-# UNIT TESTBENCHES
-# Each dv/unit/<name>/run.sh builds and runs its own bench and exits non-zero on a failure. They
-# run beside the top-level builds, two at a time. UNITS selects them (default all, "none" skips).
-unit_names=()
-for script in dv/unit/*/run.sh; do
-  name=$(basename "$(dirname "$script")")
-  if [ "${UNITS:-all}" = all ] || [[ " ${UNITS:-} " == *" $name "* ]]; then unit_names+=("$name"); fi
-done
-mkdir -p "$out/unit"
-run_units() {
-  local name
-  for name in "${unit_names[@]}"; do
-    while [ "$(jobs -rp | wc -l)" -ge 2 ]; do wait -n; done
-    (
-      BUILD_DIR="$out/unit" JOBS=2 timeout "$BUILD_TIMEOUT" bash "dv/unit/$name/run.sh" \
-        >"$out/unit/$name.log" 2>&1
-      echo $? >"$out/unit/$name.rc"
-    ) &
-  done
-  wait
+run_unit() {
+  local name=$1
+  local start=$SECONDS
+  BUILD_DIR="$out/unit" JOBS=2 timeout "$UNIT_TIMEOUT" bash "dv/unit/$name/run.sh" \
+    >"$out/unit/$name.log" 2>&1
+  local rc=$?
+  echo $((SECONDS - start)) >"$out/unit/$name.seconds"
+  echo "unit $name $((SECONDS - start))" >>"$out/times.txt"
+  echo $rc >"$out/unit/$name.rc"
 }
-run_units &
 
-for b in $builds; do
-  build_one "$b"
-done
-
-# RUNS
 run_one() {
   local b=$1 name=$2 seed=$3
   local dir="$out/b$b"
@@ -116,7 +133,7 @@ run_one() {
   local bin="$dir/obj/tb"
   local plus=(+TEST="$name" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2)
   local reason=""
-  mkdir -p "$out/run"
+  local start=$SECONDS
   local build_rc
   build_rc=$(cat "$dir/build.rc" 2>/dev/null)
   if [ "$build_rc" = 124 ]; then
@@ -138,6 +155,7 @@ run_one() {
         ;;
     esac
   fi
+  echo "test $b $name $seed $((SECONDS - start))" >>"$out/times.txt"
   if [ -z "$reason" ]; then echo "PASS" >"$tag.result"; else echo "FAIL $reason" >"$tag.result"; fi
 }
 
@@ -189,17 +207,49 @@ run_openocd() {
   fi
 }
 
-for t in "${tests[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
-  # shellcheck disable=SC2086
-  run_one $t &
+# SCHEDULE
+rm -f "$out/times.txt" "$out"/run/*.result "$out"/unit/*.rc
+for b in $builds; do rm -f "$out/b$b/build.rc"; done
+long=()
+for b in $builds; do long+=("build $b"); done
+for name in "${unit_names[@]}"; do long+=("unit $name"); done
+waiting=("${tests[@]}")
+
+while :; do
+  while [ "$(jobs -rp | wc -l)" -lt "$JOBS" ]; do
+    if [ ${#long[@]} -gt 0 ]; then
+      read -r kind what <<<"${long[0]}"
+      long=("${long[@]:1}")
+      if [ "$kind" = build ]; then build_one "$what" & else run_unit "$what" & fi
+      continue
+    fi
+    # The first waiting test whose build has finished
+    picked=-1
+    for i in "${!waiting[@]}"; do
+      read -r b _ <<<"${waiting[$i]}"
+      if [ -f "$out/b$b/build.rc" ]; then
+        picked=$i
+        break
+      fi
+    done
+    [ $picked -lt 0 ] && break
+    # shellcheck disable=SC2086
+    run_one ${waiting[$picked]} &
+    unset "waiting[$picked]"
+    waiting=("${waiting[@]}")
+  done
+  if [ ${#long[@]} -eq 0 ] && [ ${#waiting[@]} -eq 0 ]; then break; fi
+  # Wait for a task to end; a short sleep covers a build that ended before the wait began.
+  if [ "$(jobs -rp | wc -l)" -gt 0 ]; then wait -n 2>/dev/null || true; else sleep 1; fi
 done
-# The plain wait also collects the unit testbenches started above.
 wait
 
 # REPORT
 passed=0
 failed=0
+for name in "${unit_missing[@]}"; do
+  echo "NOTE unit $name: dv/unit/$name has no run.sh, so nothing was run"
+done
 for name in "${unit_names[@]}"; do
   rc=$(cat "$out/unit/$name.rc" 2>/dev/null || echo missing)
   known=""
@@ -210,7 +260,11 @@ for name in "${unit_names[@]}"; do
   elif [ -n "$known" ]; then
     echo "KNOWN unit $name: see $out/unit/$name.log"
   else
-    echo "FAIL unit $name (exit $rc)"
+    if [ "$rc" = 124 ]; then
+      echo "FAIL unit $name (wall-clock timeout after ${UNIT_TIMEOUT}s)"
+    else
+      echo "FAIL unit $name (exit $rc)"
+    fi
     grep -m3 -E 'FAIL|ERROR|%Error' "$out/unit/$name.log" | sed 's/^/  /'
     failed=$((failed + 1))
   fi

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Draw one unit's share of mutant lines and append them to the table: draw.sh UNIT
+# Draw one unit's share of mutant lines and append them to the table: draw.sh UNIT. A row whose
+# line is gone is replaced by a later draw of its unit and kind: draw.sh UNIT KIND COUNT.
 set -eu -o pipefail
 cd "$(dirname "$0")/../.."
 unit=$1
@@ -7,7 +8,9 @@ table=dv/mutants/mutants.tsv
 row=$(grep -E "^$unit[[:space:]]" dv/mutants/units.txt) || { echo "unknown unit $unit" >&2; exit 1; }
 read -r _ share test files <<<"$(echo "$row" | awk '{printf "%s %s %s ", $1, $2, $3; for (i = 4; i <= NF; i++) printf "%s ", $i}')"
 [ -f "$table" ] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >"$table"
-if grep -qP "^[0-9]+\t$unit\t" "$table"; then
+replace_kind=${2:-}
+replace_count=${3:-0}
+if [ -z "$replace_kind" ] && grep -qP "^[0-9]+\t$unit\t" "$table"; then
   echo "unit $unit already drawn" >&2
   exit 1
 fi
@@ -33,6 +36,15 @@ ncontrol=$(((share + 1) / 2))
 case "$unit" in access | addr_gen | collar | bira | online) ncontrol=$((share - share / 2)) ;; *) ncontrol=$((share / 2)) ;; esac
 ndata=$((share - ncontrol))
 seed_stream() { yes "algedi-mbist-$unit"; }
+if [ -n "$replace_kind" ]; then
+  case "$replace_kind" in
+    control) ncontrol=$replace_count ndata=0 ;;
+    data) ncontrol=0 ndata=$replace_count ;;
+    *) echo "kind must be control or data" >&2; exit 1 ;;
+  esac
+  drawn=$(grep -cP "^[0-9]+\t$unit\t" "$table" || true)
+  seed_stream() { yes "algedi-mbist-$unit-$drawn"; }
+fi
 
 # Fixed operator list, tried in order from a start drawn from the file and line
 ops=(' == / != ' ' != / == ' ' && / || ' ' || / && ' ' < / <= ' ' > / >= ' "1'b1/1'b0" "1'b0/1'b1" ' + / - ' ' - / + ' ' & / | ' ' | / & ' ' ^ / & ' '(!/(' '(~/(' ' = !/ = ' ' = ~/ = ')
@@ -59,6 +71,9 @@ for pick in "control $ncontrol" "data $ndata"; do
   taken=0
   while IFS=$'\t' read -r _ line file; do
     [ "$taken" -lt "$want" ] || break
+    if awk -F'\t' -v f="$file" -v l="$line" 'NR > 1 && $4 == f && $5 == l { found = 1 } END { exit !found }' "$table"; then
+      continue
+    fi
     pair=$(mutate "$file" "$line") || continue
     case "$file" in
       rtl/hub/amb_fail_fifo.sv) row_test=unit:fifo ;;

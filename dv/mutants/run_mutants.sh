@@ -5,22 +5,47 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
-out=${BUILD_DIR:-build}/mutants
+BUILD_DIR=${BUILD_DIR:-build}
+case "$BUILD_DIR" in
+  /*) ;;
+  *) BUILD_DIR="$root/$BUILD_DIR" ;;
+esac
+out=$BUILD_DIR/mutants
 jobs=${JOBS:-2}
+# A mutant run normally takes one to four minutes on two cores; the limit sits far above that,
+# so only a hang reaches it, and a hang is no kill.
+MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1800}
 mkdir -p "$out"
+
+# Unchanged Verilator output and the runtime library are compiled once through ccache.
+if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$BUILD_DIR/ccache}
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+  export CCACHE_NOHASHDIR=1
+fi
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local copy="$out/m$id"
+  local start=$SECONDS
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
-  # Locate the line: at its recorded number, else the one line with the same text
-  local at=""
-  if [ "$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')" = "$old" ]; then
+  # Locate the line: followed through git from the commit that drew it, else at its recorded
+  # number, else the one line with the same text
+  local at="" moved=""
+  if git -C "$root" rev-parse --git-dir >/dev/null 2>&1; then
+    moved=$(python3 "$root/dv/mutants/follow_line.py" "$root" \
+      "$(printf '\n%s\t%s\t' "$id" "$unit")" "$file" "$line" 2>/dev/null) || moved=""
+  fi
+  if [ -n "$moved" ] && [ "$moved" != 0 ] &&
+    [ "$(sed -n "${moved}p" "$copy/$file" | sed 's/^[[:space:]]*//')" = "$old" ]; then
+    at=$moved
+  elif [ -z "$moved" ] && [ "$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')" = "$old" ]; then
     at=$line
-  else
+  elif [ -z "$moved" ]; then
     local hits
     hits=$(awk -v want="$old" '{ s = $0; sub(/^[[:space:]]+/, "", s); if (s == want) print NR }' "$copy/$file")
     [ "$(echo "$hits" | grep -c .)" -eq 1 ] && at=$hits
@@ -32,16 +57,22 @@ run_one() {
   NEW="$new" AT="$at" awk '{ if (NR == ENVIRON["AT"]) { match($0, /^[[:space:]]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"] } else print }' \
     "$copy/$file" >"$copy/$file.mut" && mv "$copy/$file.mut" "$copy/$file"
 
+  # A unit bench stops at its first failing configuration (FAIL_FAST), which is enough to kill.
   local log="$copy/test.log" rc
   case "$test" in
     unit:*)
-      (cd "$copy" && BUILD_DIR="$copy/build" timeout 900 bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
+      if [ ! -f "$copy/dv/unit/${test#unit:}/run.sh" ]; then
+        echo "NOTEST m$id $unit ($test has no run.sh)"
+        return 1
+      fi
+      (cd "$copy" && BUILD_DIR="$copy/build" JOBS=2 FAIL_FAST=1 \
+        timeout "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
       rc=$?
       ;;
     top:*)
       local spec=${test#top:}
       (cd "$copy" && BUILD_DIR="$copy/build" JOBS=2 UNITS=none TEST_BUILDS="${spec%%:*}" \
-        TESTS="^${spec#*:}\$" timeout 1800 bash dv/run_tests.sh) >"$log" 2>&1
+        TESTS="^${spec#*:}\$" timeout "$MUTANT_TIMEOUT" bash dv/run_tests.sh) >"$log" 2>&1
       rc=$?
       ;;
     *)
@@ -49,28 +80,33 @@ run_one() {
       return 1
       ;;
   esac
-  if grep -qE '%Error|error: |Error-' "$log" && ! grep -qE '^(PASS|FAIL|KNOWN)|TEST (PASSED|FAILED)' "$log"; then
+  local took=$((SECONDS - start))
+  echo "m$id $test $took $rc" >>"$out/times.txt"
+  # A Verilator or C++ error in any build log means the mutant does not build.
+  if grep -lsqE '^%Error|: error: ' $(find "$copy/build" -name build.log 2>/dev/null) /dev/null ||
+    { grep -qE '%Error|error: |Error-' "$log" && ! grep -qE '^(PASS|FAIL|KNOWN)|TEST (PASSED|FAILED)' "$log"; }; then
     echo "NOBUILD m$id $unit $file:$at"
     return 1
   fi
   if [ "$rc" -eq 124 ]; then
-    echo "TIMEOUT m$id $unit $file:$at (wall clock, no kill)"
+    echo "TIMEOUT m$id $unit $file:$at (wall clock after ${MUTANT_TIMEOUT}s, no kill)"
     return 1
   fi
   if [ "$rc" -ne 0 ]; then
-    echo "KILLED m$id $unit $file:$at by $test"
+    echo "KILLED m$id $unit $file:$at by $test in ${took}s"
     rm -rf "$copy"
     return 0
   fi
   if [ -f "$waivers" ] && grep -qE "^m$id[[:space:]]" "$waivers"; then
     echo "WAIVED m$id $unit $file:$at: $(grep -E "^m$id[[:space:]]" "$waivers" | cut -f2-)"
+    rm -rf "$copy"
     return 0
   fi
   echo "SURVIVED m$id $unit $file:$at ($old -> $new) under $test"
   return 1
 }
 export -f run_one
-export root out waivers
+export root out waivers MUTANT_TIMEOUT
 
 if [ ! -f "$table" ]; then
   echo "mutant table $table missing"
@@ -78,10 +114,25 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
+# ORDER
+# Longest first, so the last runs are short: a unit bench weighs what it took in the make test of
+# this build folder, when one ran, and a top-level test weighs as the longest unit bench.
+weight() {
+  local test=$1 seconds=""
+  case "$test" in
+    unit:*) seconds=$(cat "$BUILD_DIR/tests/unit/${test#unit:}.seconds" 2>/dev/null) ;;
+    top:*) seconds=$(cat "$BUILD_DIR"/tests/unit/*.seconds 2>/dev/null | sort -n | tail -n 1) ;;
+  esac
+  echo "${seconds:-0}"
+}
+rm -f "$out/times.txt"
 results=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
+  [ -n "$id" ] || continue
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(weight "$test")" "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | sort -t$'\t' -k1,1nr -k2,2n | while IFS=$'\t' read -r _ id unit file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
-echo "$results" | sort -V
+echo "$results" | sort -V -k2,2
 passed=$(echo "$results" | grep -cE '^(KILLED|WAIVED)')
 failed=$(echo "$results" | grep -cE '^(SURVIVED|GONE|NOBUILD|TIMEOUT|NOTEST)')
 echo "$passed passed, $failed failed"

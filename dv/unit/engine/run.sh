@@ -8,6 +8,7 @@ out=${BUILD_DIR:-$root/build}/unit_engine
 mkdir -p "$out"
 if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
   --top-module amb_engine_tb -Mdir "$out/obj" -o amb_engine_tb \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
   -F "$root/rtl/pkg/pkg.f" "$root/rtl/collar/amb_addr_scramble.sv" -F "$root/rtl/collar/engine.f" \
   -F "$here/tb.f" >"$out/build.log" 2>&1; then
   echo "FAIL engine unit: $(grep -m1 -E '%Error|error:' "$out/build.log")"

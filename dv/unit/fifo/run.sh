@@ -10,12 +10,15 @@ for config in "16 64 1" "64 64 2" "1 64 3" "5 8 4"; do
   read -r collars depth seed <<<"$config"
   dir="$out/n${collars}_d${depth}"
   mkdir -p "$dir"
-  # The testbench forces the overflow count, which Verilator reports as a second driver.
+  # The testbench forces the overflow count, which Verilator reports as a second driver. Each
+  # configuration runs in seconds, so its C++ compiles unoptimised.
   if ! verilator --binary --timing --assert -Wno-MULTIDRIVEN --top-module tb_amb_fail_fifo \
     -GNUM_COLLARS="$collars" -GDEPTH="$depth" -GSEED="$seed" -F "$here/fifo.f" \
+    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
     --build-jobs 2 -Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
     echo "FAIL fifo unit $collars collars depth $depth: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1
+    [ -n "${FAIL_FAST:-}" ] && break
     continue
   fi
   "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1
@@ -24,6 +27,7 @@ for config in "16 64 1" "64 64 2" "1 64 3" "5 8 4"; do
   else
     echo "FAIL fifo unit $collars collars depth $depth: $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
     status=1
+    [ -n "${FAIL_FAST:-}" ] && break
   fi
 done
 exit $status

@@ -5,14 +5,18 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 out=${BUILD_DIR:-$root/build}/unit_sched
 status=0
-for build in 99 98 0; do
+# The default build compiles fastest, so it goes first; FAIL_FAST stops at the first failure.
+for build in 0 99 98; do
   dir="$out/b$build"
   mkdir -p "$dir"
+  # The bench runs in seconds, so its C++ compiles unoptimised: that takes a quarter of the -O2 time.
   if ! verilator --binary --timing --assert -Wno-fatal --top-module tb_amb_scheduler \
-    -GBUILD="$build" -F "$here/sched.f" -CFLAGS -O2 --build-jobs 2 -Mdir "$dir/obj" -o tb \
+    -GBUILD="$build" -F "$here/sched.f" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+    --build-jobs 2 -Mdir "$dir/obj" -o tb \
     >"$dir/build.log" 2>&1; then
     echo "FAIL build $build: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1
+    [ -n "${FAIL_FAST:-}" ] && break
     continue
   fi
   "$dir/obj/tb" >"$dir/run.log" 2>&1
@@ -21,6 +25,7 @@ for build in 99 98 0; do
   else
     echo "FAIL sched unit build $build: $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
     status=1
+    [ -n "${FAIL_FAST:-}" ] && break
   fi
 done
 exit $status

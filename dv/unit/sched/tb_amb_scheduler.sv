@@ -64,6 +64,22 @@ module tb_amb_scheduler;
     $display("ERROR at %0d: %s", now, what);
   endtask
 
+  // CYCLE WATCHDOG
+  // A whole pass takes well under 400,000 cycles on every configuration, while the summed
+  // wait limits of the tests come to about five million. A run that still goes at the limit
+  // has stopped making progress, so it fails here rather than on a wall-clock limit.
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  int unsigned total_cycles = 0;
+
+  always @(posedge clk) begin
+    total_cycles <= total_cycles + 1;
+    if (total_cycles == WatchdogCycles) begin
+      $display("ERROR: watchdog, %0d cycles without reaching the end", WatchdogCycles);
+      $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+      $finish;
+    end
+  end
+
   // DEVICE UNDER TEST
   logic fuse_done;
   logic keyon_req;
@@ -983,6 +999,7 @@ module tb_amb_scheduler;
     if (!sched_cmd[c].func_en) complain("func_en low with the strap low");
 
     for (int c = 0; c < N; c++) errors += m_errors[c];
+    $display("%0d cycles in all, watchdog at %0d", total_cycles, WatchdogCycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

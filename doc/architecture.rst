@@ -3,10 +3,11 @@ Architecture
 
 Algedi-MBIST is one hub and one collar per SRAM. The hub holds everything that is shared: the TAP
 and APB access, the register file, the scheduler with its March sequencer slots and program store,
-the failure FIFO, and later the repair, fuse and online controllers. The collar holds everything that
-depends on the memory's shape: the test engine with its address and data generators, the functional
-and test mux, the comparator, failure capture, and later redundancy analysis, repair steering and
-the transparent-test save register. The hub sends a collar one element descriptor per March element,
+the failure FIFO, the repair and fuse controller and the online test controller. The collar holds
+everything that depends on the memory's shape: the test engine with its address and data
+generators, the functional and test mux, the comparator, failure capture, redundancy analysis, the
+repair register with its steering and word CAM, and the transparent test engine with its save
+register. The hub sends a collar one element descriptor per March element,
 never an address or a data word, so each collar runs one access per cycle over its own address range
 and the hub's wiring does not grow with the data width.
 
@@ -26,6 +27,8 @@ Block diagram
    |                                |   amb_scheduler --- amb_prog_store (built-in + 64)    |
    |                                |      | first fit, budget, timeout, key-on              |
    |                                |      +-- amb_march_seq x slots (element index/collar)  |
+   |   amb_repair_ctrl + amb_fuse_ctrl (chain, image, CRC) <--> fuse port                    |
+   |   amb_online (mask, rate, pass and error roll-up)                                       |
    |   amb_fail_fifo <-- round-robin tree <----------------+------------------+              |
    +-----------^------------------------------------------|------------------|--------------+
                | fail records (valid/ready)               | amb_cmd_t        ^ amb_rsp_t
@@ -37,7 +40,10 @@ Block diagram
    |         |                         func_req ----------> amb_collar_port ----> mem_req    |
    |         |                                              (mux, steering)  ----> spare_req |
    |         +--> amb_fail_capture <-- amb_compare <-- read data <------------- mem_rsp      |
-   |               (local queue)                                      func_rsp <--           |
+   |               (local queue)     |                                func_rsp <--           |
+   |                                 +--> amb_bira --> amb_repair_reg --> steering, word CAM  |
+   |                                      (fault table,  (chain segment,   amb_transparent   |
+   |                                       allocation)    active state)    (online engine)   |
    +-----------------------------------------------------------------------------------------+
 
 Clocks and resets
@@ -60,16 +66,21 @@ Unit                      Sits in  Modules
 Access and registers      hub      amb_tap, amb_tap_bridge, amb_apb_regs, amb_status
 Scheduler and sequencers  hub      amb_scheduler, amb_march_seq, amb_prog_store
 Failure FIFO              hub      amb_fail_fifo
+Repair and fuses          hub      amb_repair_ctrl, amb_fuse_ctrl, amb_crc32
+Online test control       hub      amb_online
 Test engine               collar   amb_collar_engine, amb_addr_gen, amb_data_gen
 Collar datapath           collar   amb_collar, amb_collar_port, amb_addr_scramble, amb_repair_steer, amb_word_cam
 Compare and capture       collar   amb_compare, amb_fail_capture
+Redundancy analysis       collar   amb_bira, amb_bira_rowcol
+Repair register           collar   amb_repair_reg
+Online test engine        collar   amb_transparent
 Link and wrappers         common   amb_link, amb_skid, amb_sync, amb_rst_sync, amb_ram_1r1w
 ========================  =======  =================================================================
 
 The configuration package defines one ``amb_cfg_t`` per build, and every unit takes the whole struct
 or its own shape from it. Functional and macro port structs and the link structs are type
-parameters. Storage above 4,096 bits goes through ``amb_ram_1r1w``, which in this release means
-the failure FIFO (64 records of 195 bits). The program store is 64 entries of 64 bits in flops.
+parameters. Storage above 4,096 bits goes through ``amb_ram_1r1w``: the failure FIFO (64 records
+of 195 bits) and the fault tables of the larger collars. The program store is 64 entries of 64 bits in flops.
 
 Links
 -----
@@ -127,6 +138,57 @@ meet a full FIFO are taken and dropped with a count, and diagnostic-mode records
 read without side effects through the register file, and only an explicit POP removes it, so the two
 masters cannot tear a record.
 
+Redundancy analysis
+-------------------
+
+``amb_bira`` sits beside failure capture in every collar and sees each failing compared read of a
+raw-mode run, whether or not its record reaches the FIFO. WORD collars keep a list of distinct
+failing words in flops, in first-fail order. ESP and RM collars use ``amb_bira_rowcol``:
+
+* The fault table holds ``2R + R x C + 1`` tracked main rows. A small row CAM in flops finds a row's
+  entry, and the ORed failing IO vectors sit in an ``amb_ram_1r1w`` array, so the table of the
+  4096x72 collar is a 25-entry CAM and a 25 x 76-bit array. Back-to-back fails of one row are
+  forwarded around the array's write.
+* Per-IO distinct-row counts and per-row IO counts saturate just above the must-repair limits, so
+  must-repair is flagged while the test runs and later fails on a flagged line are dropped.
+* After the program ends, a sequencer walks the table for each allocation step. Every step is a
+  scan of the entries with registered count and priority trees, so the clock never sees a search
+  over the whole table in one cycle. The collar holds its program done until the result is ready,
+  a few hundred cycles at most for the default build's shapes.
+* The last pass checks the allocation against every stored vector and the spare rows' own vectors
+  before the result may claim a repair.
+
+Repair chain and fuses
+----------------------
+
+Each collar's ``amb_repair_reg`` holds its chain segment, the active repair state and the steering
+registers. The IO shift of every data bit is computed into registers in the cycles after an apply,
+so the functional path sees only a registered select per bit, never a count. Functional ``ready`` is
+held low for those cycles. The word CAM compares the logical address on the request and holds the
+word in flops, and a hit keeps the access off both macros.
+
+The hub's ``amb_repair_ctrl`` moves the chain with a valid bit per hop over the collar links, so the
+link stages never need to line up, and it sends capture and apply to every collar with the same
+delay. ``amb_fuse_ctrl`` keeps up to four fuse reads in flight. A load expands records on the fly
+into chain bits, checking order, width and count as they come and the CRC at the end, and applies
+only a clean image. Programming circulates the chain once, writes one record per used spare after
+a blank check of each word, reads back, and writes the header last. With link stages of 1 and a
+fuse read latency of 4 the default build's chain is 701 bits and a full load takes 841 cycles.
+
+Online test
+-----------
+
+The hub's ``amb_online`` latches the mask, rate and steal threshold at ONLINE_START, enables the
+collars, and collects passes and the first failing collar. In each enabled collar,
+``amb_transparent`` runs the word tests through the same repair steering as functional traffic. It
+takes a macro port only in cycles the functional side leaves idle, or by stealing it after the
+threshold, at most two cycles in a row and only when no functional access was left waiting by the
+previous steal, which bounds every functional wait at two cycles. While a word is held, functional
+writes to it merge into the save register and functional reads of it are answered from the save
+register with the macro's latency. On a 1R1W collar the engine takes one port at a time, and a read
+presented after a waiting write to the same word waits for that write, so the order presented is
+kept.
+
 Scheduler
 ---------
 
@@ -147,9 +209,9 @@ Clock                           450 MHz, ASAP7 slow corner                  comp
 Operation rate                  one access per cycle per collar             no stall in production mode, generator queue, next descriptor held
 Element turnaround              at most 6 idle cycles                       generator loaded during the current element, 0 to 2 cycles in practice
 Key-on length                   within 2% of the model                      deterministic first fit that the model repeats
-Functional wait, online test    at most 2 cycles                            two-consecutive-steal limit, joint over both 1R1W ports (later work)
-Power-up repair                 at most 4,096 cycles                        chain of about 700 bits, pipelined fuse reads (later work)
-Redundancy                      97% of allocator-repairable maps            coverage check over stored fault vectors (later work)
+Functional wait, online test    at most 2 cycles                            two-consecutive-steal limit, joint over both 1R1W ports
+Power-up repair                 at most 4,096 cycles                        701-bit chain moved with valid bits, four fuse reads in flight
+Redundancy                      97% of allocator-repairable maps            stored fault vectors, must-repair during the test, coverage check
 ==============================  ==========================================  ======================================================
 
 Key-on schedule of the default build. The group widths are 152, 132, 74, 107, 97, 98, 96 and 64

@@ -6,12 +6,11 @@ through it, such as operations meeting on the same state, full queues, and error
 mid-operation, and recomputed its budgets. Each finding below is a failing case they could show.
 The first review (DR-01 to DR-12) came before any design work, and every fix is in the architecture
 and in the interface specification. The second review (DR-13 to DR-17) came while the first units
-were being written. Its five cases are settled in the interface specification now, and the tests
-for the units that are not built yet are planned.
+were being written. Its five cases are settled in the interface specification, and each has its
+test.
 
 Tests are named as in the test lists (``dv/tests/cases/*.list``, run by ``make test``) or by their
-unit testbench under ``dv/unit``. A test marked planned does not exist yet, and its finding stays in
-the known issues list (``dv/known_issues.txt``) until it does.
+unit testbench under ``dv/unit``, and the formal proofs by their task in ``dv/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +29,9 @@ the known issues list (``dv/known_issues.txt``) until it does.
      - Ready is released on every load outcome. Records are bounded by the build's spares and must
        come in increasing chain order. The valid word is programmed last. A corrupt image sets the
        fuse error interrupt.
-     - planned: ``fuse_corrupt_image`` (CRC bit, bad count, out-of-order record, cut programming),
-       when the fuse controller lands
+     - ``fuse_corrupt_image`` (CRC bit, bad header, bad count, repeated and out-of-range entries,
+       wide value, reserved bit, cut programming), ``fuse_reset_mid_load``, ``tb_amb_repair`` unit
+       bench
    * - DR-02
      - With the key-on strap high, ready rose after the fuse load, a functional write was accepted,
        and the key-on March then overwrote it.
@@ -53,16 +53,15 @@ the known issues list (``dv/known_issues.txt``) until it does.
      - high
      - The raw address is ``clog2(depth + R x mux)`` bits, up to 17, in the generator, the fail record
        and the fault table, and LFSR polynomials go to 17 bits.
-     - ``march_dr04_spare_row`` (build 2). The part where the faulty spare is never allocated is
-       planned with redundancy analysis.
+     - ``march_dr04_spare_row`` (build 2), and ``repair_spare_row_fault`` and
+       ``march_dr05_spare_fault`` for the faulty spare that is never allocated
    * - DR-05
      - Must-repair bound spare row 0 during element 1, and the fault in spare row 0 itself showed up
        later in the same test, so the signature mapped a row onto a faulty spare.
      - high
      - Must-repair only reserves spares by count. Spares are bound after the program ends, from the
        usable ones, and the result is not repairable when more are reserved than are usable.
-     - planned: ``bira_must_repair_spare_fault`` (unit) and ``march_dr05_spare_fault`` on collars 2
-       and 7
+     - ``march_dr05_spare_fault`` on collars 2 and 7, and the ``tb_amb_bira`` unit bench
    * - DR-06
      - In diagnostic mode a 256-repeat hammer read made 256 records, and a stall between the write
        at A and the read at A+1 of a 55/AA element hid the recovery fault, so detection depended on
@@ -85,8 +84,8 @@ the known issues list (``dv/known_issues.txt``) until it does.
      - The hold includes the restore cycle. Inverse and restore data come from the save register
        when they reach the macro. Writes in the restore cycle merge into the restore data, reads
        return the value as of their cycle, and the second read is compared with what was written.
-     - planned: ``online_window_writes`` (every cycle of the window, SP and 1R1W, latency 1 and 2)
-       and the transparent-restore proof
+     - ``online_window_writes``, the ``tb_amb_online`` unit bench (a write and a read at every
+       offset of the window, SP and 1R1W, latency 1 and 2), and the ``restore`` and ``read`` proofs
    * - DR-09
      - The LFSR prefetch queue, sized from the longest out-of-range run and fed two states per
        cycle, ran dry. Depth 33 needs 21 cycles for 16 addresses in one stretch, so one-operation
@@ -121,8 +120,8 @@ the known issues list (``dv/known_issues.txt``) until it does.
      - medium
      - The table stores each tracked row's failing IO vector. The coverage check runs over the stored
        vectors, and overflow means not repairable.
-     - planned: ``bira_maps`` (maps P and Q, then 2,000 maps per configuration checked cell by
-       cell)
+     - ``tb_amb_bira`` unit bench (maps P and Q) and ``tb_bira_mc`` (2,000 maps per configuration
+       and scheme, every claim checked cell by cell)
    * - DR-13
      - In online test on a 1R1W collar the engine stole the read port in cycle t. A functional read
        of A waited to t+1 while a functional write of A presented in t was accepted at once, so the
@@ -132,7 +131,7 @@ the known issues list (``dv/known_issues.txt``) until it does.
        accepted together, ones in consecutive cycles in presented order, steals are counted over
        both ports jointly, and no further steal is made until both waiting accesses are accepted.
        Each wait stays within two cycles.
-     - planned: ``online_1r1w_order`` and the two-cycle stall bound proof, when online test lands
+     - ``online_1r1w_order``, the ``tb_amb_online`` unit bench, and the ``wait`` proofs (SP and 1R1W)
    * - DR-14
      - One main row with a word-line fault fails every IO, spare IOs included. Marking every spare
        IO with a fault as unusable then disabled all spare columns, so a map that needs that row's
@@ -141,7 +140,7 @@ the known issues list (``dv/known_issues.txt``) until it does.
      - Settled in the specification: a fault of a main row in a spare IO stays an ordinary cell
        fault. A spare IO is usable when it has no fault in any row that is not replaced, decided
        during allocation.
-     - planned: ``bira_spare_io_row_fault`` (unit), when redundancy analysis lands
+     - ``bira_spare_io_row_fault`` and the ``tb_amb_bira`` unit bench
    * - DR-15
      - A core reset while a TAP access was outstanding left the TAP's request high with nothing to
        answer it, because the core ignored requests that were already high when it left reset. Every

@@ -253,7 +253,8 @@ APB slave
 The APB4 slave inserts wait states, and the master must follow ``pready`` in every case:
 
 * a register transfer completes within 8 cycles of its setup phase (today every local register
-  answers after exactly one wait state)
+  answers after exactly one wait state), except a read of GROUP_STATUS while the group widths are
+  summed after a RUN, which waits for the sum (up to 24 cycles in a 64-collar build)
 * a collar window read waits for the collar's answer over the link and completes within 40 cycles
 * a transfer that finds a TAP access in progress waits for it to finish first
 * every transfer waits while the core is in reset.
@@ -777,7 +778,9 @@ repaired), diagnostic flag and timeout, each collar's group and the toggle budge
 PAUSE_CYCLES and WALK_BASE, which apply to every group of the run. When the run starts:
 
 * every enabled group goes to PENDING and every disabled group to IDLE, GROUP_CYCLES and
-  COLLAR_STATUS are cleared, and the group widths are summed for the run.
+  COLLAR_STATUS bits 1:0 are cleared, and the group widths are summed for the run. COLLAR_STATUS
+  bits 3:2 follow the collar's analysis result, which changes only when that collar starts a raw
+  run.
 * once the widths are known, a pending group with no collars goes back to IDLE, and a pending group
   wider than the whole budget goes to SKIPPED and sets ERR_OVER_BUDGET.
 
@@ -1116,7 +1119,9 @@ FUSE_PROGRAM captures the chain and moves it once round, with its output fed bac
 that every segment holds what it held after the capture. On the way it writes one record for every
 valid entry. Before writing any word of the image it reads that word, and a word that is not 0
 stops the programming with FUSE_ERR_NOT_BLANK. After the records and the CRC are written it reads
-them back, and a difference stops it with FUSE_ERR_VERIFY. The header is written last, and only
+them back. The CRC word is compared exactly, and the records through the CRC of the words read
+back, which finds every difference of up to three bits. A difference stops it with
+FUSE_ERR_VERIFY. The header is written last, and only
 when everything before it succeeded, then read back. Programming does not apply the chain. It
 ends with FUSE_STATE unchanged, or, on an error, with the error code in FUSE_STATUS and
 INT_FUSE_ERR set. A programming cut short by a core reset leaves a header of 0, so the next load
@@ -1163,12 +1168,14 @@ Offset   Name             Access  Reset       Fields
 =======  ===============  ======  ==========  ==========================================================
 
 ONLINE_START latches the shadows and enables the test on the masked collars that the build has.
-It is rejected while the command path is busy or a fuse load or programming runs. ONLINE_STOP ends
-it: each collar finishes the word it holds, restore included, and then releases the port. ONLINE_STOP
-while the test is not running has no effect. While online test is enabled (from ONLINE_START
-until every collar has released after ONLINE_STOP), RUN, KEYON, FIFO_CLEAR excepted, REPAIR_APPLY,
-FUSE_PROGRAM and FUSE_LOAD are rejected. STATUS bit 6 shows it enabled. ONLINE_START clears the
-error, the first failing collar and the pass count.
+It is rejected while the command path is busy, while a fuse load or programming runs, and while
+online test is already enabled. ONLINE_STOP ends it: each collar finishes the word it holds, restore
+included, and then releases the port. ONLINE_STOP while the test is not running has no effect.
+While online test is enabled (from ONLINE_START until every collar has released after ONLINE_STOP),
+RUN, KEYON, REPAIR_APPLY, FUSE_PROGRAM and FUSE_LOAD are rejected, and FIFO_CLEAR, ABORT and
+ONLINE_STOP are taken. STATUS bit 6 shows it enabled. ONLINE_START clears the error, the first
+failing collar and the pass count, and each enabled collar clears its own window figures, which
+stay readable after ONLINE_STOP.
 
 The collar window (see `Collar window`_) shows per collar its passes, the address of its first
 error and its last signatures.
@@ -1179,14 +1186,19 @@ Word test
 Each enabled collar walks its logical words in binary order, 0 to ``depth - 1``, and starts again.
 One word test is four accesses through the repair steering: read the word into the save register,
 write its inverse, read it and compare with the inverse that was written, write the save register
-back. Between word tests the collar waits ``rate`` cycles. An error is a second read that differs
+back. The inverse write waits for the first read's data, so a word test takes at least
+``read_lat + 4`` cycles. Between word tests the collar waits ``rate`` idle cycles, counted from the
+restore to the next first read. An error is a second read that differs
 from what the inverse write wrote, with every functional write merged since. The first error sets
 the collar's error flag, INT_ONLINE_ERR and ONLINE_STATUS, and the collar goes on testing.
 
 At the end of each pass the collar also compares two MISRs (32 bits, polynomial
 ``x^32 + x^22 + x^2 + x + 1``, folded over the word in 32-bit slices) that it accumulates over the
-pass, one over the values it expected from each second read and one over the values it read. A
-mismatch is an error at address ``depth``.
+pass, one over the values it expected from each second read and one over the values it read. Each
+starts at 0 at word 0 of the pass and takes one step per word: ``m' = (m << 1) ^ (m[31] ?
+0x0040_0007 : 0) ^ f``, where ``f`` is the XOR of the word's 32-bit slices (the last one padded with
+zeros). A mismatch is an error at address ``depth``. ``online_pass`` and the pass count advance at
+the end of every pass, with or without an error.
 
 Holding a word
 ~~~~~~~~~~~~~~
@@ -1208,10 +1220,12 @@ register in the cycle they reach the macro.
 Port sharing
 ~~~~~~~~~~~~
 
-The engine takes idle cycles first. When it has waited the steal threshold without an idle cycle,
-it takes the port while a functional request waits, but never for more than two consecutive cycles,
-and a functional access presented in cycle ``t`` is accepted no later than cycle ``t + 2``. No
-functional data is corrupted.
+The engine takes idle cycles first. When an access of the engine has been blocked by functional
+traffic for the steal threshold in cycles, it takes the port while a functional request waits. A
+steal closes the port to functional traffic for one cycle, a run of steals lasts at most two
+cycles, and a new run starts only when no functional access is left waiting from the last one, so a
+functional access presented in cycle ``t`` is accepted no later than cycle ``t + 2``. No functional
+access is accepted in a cycle in which the engine uses that port. No functional data is corrupted.
 
 On a 1R1W collar the engine takes one port at a time. A functional read and write of the same
 address presented in one cycle are accepted together, in the same cycle. A read and a write of the

@@ -54,9 +54,18 @@ The model (``dv/model``) is a package of classes:
 * ``amb_sched_model`` places the groups by first fit in the budget and computes every group's start
   and end and the key-on length.
 
-Redundancy analysis, repair and the online test get their own model classes when those units are
-built: an exhaustive NumPy allocator for the repair-rate target, and a transparent-test model that
-replays functional traffic against the word under test.
+* ``amb_fuse_image`` maps chain entries to collars and spares, computes the CRC-32, encodes a repair
+  state into a fuse image and decodes an image by the load rules of the specification.
+* ``amb_repair_map``, ``amb_repair_check`` and ``amb_repair_alloc`` build a collar's fault map from
+  the injected faults or from fail records, check a claimed repair cell by cell, and decide by
+  exhaustive search whether a map can be repaired at all.
+* ``amb_online_model`` checks that every word is as found after an online test, with the functional
+  writes applied, and bounds the pass count from the rate.
+
+The repair-rate target has its own independent implementation in Python (``dv/ra``): an exhaustive
+allocator, a checker of a repair signature against a fault map, and a generator of clustered and
+scattered fault maps from fixed seeds. ``dv/unit/bira_mc`` plays each map into ``amb_bira`` as the
+fail stream of a March C- run and checks every result with the Python side.
 
 Invariants
 ----------
@@ -73,17 +82,20 @@ The four invariants each have one scoreboard check, run in every test where they
    * - A transparent test leaves every word as found, with concurrent functional writes applied in
        order.
      - The functional drivers keep their memory images through the online test. Every functional
-       read is checked against the image, and at the end of each pass every word is read back and
-       compared.
-     - planned
+       read is checked against the image, and at the end of each online test every macro word is
+       compared with the image and the spare-row macros with their contents before the test.
+     - running
    * - A repaired address never reaches a failed row, column or word.
-     - The macro monitors flag every functional or repaired-mode access that reaches a row, IO or
-       word that the fault map marks failed and the applied repair covers.
-     - planned
+     - Every analysis result is checked against the injected fault map by the model's coverage
+       checker. After the repair is applied a repaired-mode March must pass, functional traffic must
+       read back what it wrote, and the macro monitors count every functional access that reaches a
+       replaced row or a CAM word at the main macro, which must be none.
+     - running
    * - Fuse image, chain and collars round-trip bit-exact.
-     - The repair signature that the model allocates is programmed, loaded at power-up and read back
-       through the chain, and all three are compared bit by bit.
-     - planned
+     - The applied repair is programmed, the fuse array is decoded by the model and compared with
+       the collars' active state through the collar windows, the core is reset, and the reloaded
+       state is compared again bit by bit (``fuse_program_roundtrip``).
+     - running
    * - The set of faults detected equals the model's prediction, with misses listed.
      - Every record is matched in order per collar against the model's list. Every fault whose lone
        run fails must be detected, and the faults the program misses are printed by name.
@@ -119,6 +131,24 @@ Test                                   What it checks
 ``march_dr06_hammer``                  diagnostic mode, FIFO full inside a hammer element
 ``march_dr06_recovery``                diagnostic mode, write-recovery fault, stalls between write and read
 ``march_keyon_throughput``             one access per cycle, turnaround at most 6, key-on length within 2% of the model
+``fuse_blank_load``                    blank array: ready within 16 cycles, state blank, no error
+``fuse_load_applied``                  image with every spare used: load time, active state equals the image, traffic
+``fuse_corrupt_image``                 every kind of corrupt image: ready released, error code, interrupt, no repair
+``fuse_reset_mid_load``                core resets at random points of a load, reload applies
+``fuse_program_roundtrip``             analysis, apply, program, reset, reload, all compared bit by bit
+``fuse_program_not_blank``             programming over a set word stops with an error and writes no header
+``repair_apply_retest``                raw March with faults on six collars, results checked, apply, repaired retest
+``march_dr05_spare_fault``             must-repair row with a faulty spare row 0 (collars 2 and 7)
+``bira_spare_io_row_fault``            bad row through the spare IO plus a bad data IO
+``repair_spare_row_fault``             faulty spare rows never used, repair with the others
+``repair_word_cam``                    WORD collars with up to 8 and with 9 failing words
+``online_basic``                       passes, signatures, stop, every word as found
+``online_intrusion``                   rate 0, threshold 0, 90% random traffic on every collar, waits and data
+``online_window_writes``               hot words written and read while they are held, SP and 1R1W
+``online_1r1w_order``                  circular-buffer traffic on 1R1W collars, order as presented
+``online_fault_detect``                stuck cells found, first failing collar, interrupt, error address
+``online_rejects``                     commands rejected during the load and while online test runs
+``online_stop_mid``                    stops at random times with and without traffic
 =====================================  ===================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:
@@ -132,10 +162,15 @@ Bench                    What it checks
 ``tb_amb_collar_port``   functional and test mux, SP and 1R1W, latency 1 and 2, byte enables, scramble, compare
 ``tb_amb_collar``        the whole collar with an engine stub sequence and an SRAM model
 ``tb_amb_fail_fifo``     arbiter fairness, ordering per collar, production drops and diagnostic back-pressure
+``tb_amb_bira``          directed maps (DR-05, DR-12, DR-14, must-repair, overflow, WORD) and random maps
+``tb_bira_mc``           2,000 maps per spare configuration and scheme against the exhaustive allocator
+``tb_amb_repair``        chain, load, corrupt images, reset mid-load, program round trip, steering
+``tb_amb_online``        transparent test under 90% traffic, every offset of the window, DR-13, stops
+``tb_amb_online_ctrl``   the hub's online controller
+``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model
 =======================  ========================================================================================
 
-Every design review finding has its test named in the design review table. Findings whose unit is not
-built have a planned test there and a line in the known issues.
+Every design review finding has its test named in the design review table.
 
 Resets. Each reset is applied alone in mid-traffic and an access is made in the first cycle after it
 ends, for the APB, the TAP and the functional ports (``reset_domains``, ``reset_first_cycle``). The
@@ -170,10 +205,10 @@ Target                             Measurement                                  
 One access per cycle per collar    macro port trace in ``march_keyon_throughput``, every non-pause element           running
 Turnaround at most 6 cycles        idle cycles between the last access of an element and the first of the next      running
 Key-on within 2% of the model      KEYON_CYCLES against ``amb_sched_model`` for the default build                   running
-Functional wait at most 2 cycles   online test at its highest rate with 90% random functional traffic               planned
-No functional data corrupted       functional driver images during online test                                      planned
-Redundancy at least 97%            2,000 clustered and scattered maps per spare configuration, fixed seeds           planned
-Power-up repair at most 4,096      cycles from core reset release to ready with a full fuse image                   planned
+Functional wait at most 2 cycles   online test at its highest rate with 90% random functional traffic               running
+No functional data corrupted       functional driver images during online test                                      running
+Redundancy at least 97%            2,000 clustered and scattered maps per spare configuration, fixed seeds           running
+Power-up repair at most 4,096      cycles from core reset release to ready with a full fuse image                   running
 Coverage 90% lines and branches    Verilator line and branch coverage over the test list, exclusions with reasons   planned
 Mutants                            30 one-line mutants drawn by ``dv/mutants/draw.sh``, each against its test        running
 =================================  ===============================================================================  =========
@@ -181,22 +216,27 @@ Mutants                            30 one-line mutants drawn by ``dv/mutants/dra
 Formal
 ------
 
-SymbiYosys proves, at small sizes, the properties that simulation misses most easily: the
-failure FIFO with the collar stall logic losing or duplicating no record, the two-cycle stall bound
-of the online arbiter, and the transparent restore. Each property is an immediate assertion in a
-formal wrapper and also a concurrent assertion that Verilator runs. A bounded proof states its depth,
-and an undecided proof counts as a failure. The FIFO proof comes first, and the other two wait for the
-online test.
+``make formal`` runs SymbiYosys on small instances. Each property is an immediate assertion in a
+formal wrapper and also a concurrent assertion that Verilator runs in the same wrapper. A bounded
+proof states its depth, and an undecided proof counts as a failure.
+
+* Failure FIFO, 3 collars and depth 4, production and diagnostic mode, with pops and clears: a free
+  symbolic record is delivered once and intact, nothing is lost or duplicated, the diagnostic mode
+  never drops, and the overflow count matches the drops.
+* Online port, SP latency 1 and 2 and 1R1W latency 1: every functional access waits at most two
+  cycles, a functional read returns what a plain memory would, and the held word is restored with
+  every functional write merged in order.
+
+Results and depths are in the README's measured results.
 
 Not run yet
 -----------
 
-* Online test, redundancy analysis, repair chain and fuses: their invariants, targets and design
-  review tests are planned, and the known issues list each one.
 * The LFSR prefetch queue runs in ``amb_engine_tb`` on that bench's shapes. The worst window
   shortfall is computed by the reference model for the smallest depth of every width (the worst
   case of the width) in ``march_model_check``, which finds at most 4 addresses against the
   16-entry queue, but not by simulating the RTL on every depth.
 * The scheduler's and the collar engine's own timing figures for the key-on length are nominal in
   the model, within the 2% tolerance.
-* Coverage and cover points, formal proofs, the gate-level run from X, and ``make pnr``.
+* Coverage and cover points, the gate-level run from X, and ``make pnr``.
+* The top-level repair and online tests run on the default build only.

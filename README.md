@@ -1,21 +1,27 @@
 # Algedi-MBIST
 
-Algedi-MBIST is a memory built-in self-test subsystem for up to 64 embedded SRAM instances, written in
-SystemVerilog. One hub carries the IEEE 1149.1 TAP, an APB4 slave with an interrupt, the scheduler,
-the microcoded March sequencers and the failure FIFO. One collar per SRAM sits between the functional
-logic and the macro and runs the test at one access per cycle over its own address range.
+Algedi-MBIST is a memory built-in self-test and self-repair subsystem for up to 64 embedded SRAM
+instances, written in SystemVerilog. One hub carries the IEEE 1149.1 TAP, an APB4 slave with an
+interrupt, the scheduler, the microcoded March sequencers, the failure FIFO, the repair chain and
+fuse controller, and the online test controller. One collar per SRAM sits between the functional
+logic and the macro, runs the test at one access per cycle over its own address range, analyses
+its fails, steers repaired accesses to spare rows, spare IOs and spare words, and runs the
+transparent online test.
 
 ```
-   TAP (tck)      APB4      irq   keyon_req/done/pass   fuse port (not built)
-      |             |        ^          |
-  +---v-------------v--------+----------v------------------------------------+
+   TAP (tck)      APB4      irq   keyon_req/done/pass        fuse port
+      |             |        ^          |                       |
+  +---v-------------v--------+----------v-----------------------v------------+
   | amb_hub  tap -> bridge -> apb_regs/status -> scheduler -> march_seq xS    |
+  |          repair_ctrl + fuse_ctrl (chain, image, CRC)   online (mask, rate)|
   |          fail_fifo <- round-robin tree <-----------+           |          |
   +------------------^---------------------------------|-----------|----------+
                      | fail records      amb_link      | cmd       ^ rsp
   +------------------|---------------------------------v-----------|----------+
   | amb_collar x N   capture <- compare <- port <- engine (addr_gen, data_gen)|
-  |                  func_req/func_rsp <-> port <-> main macro, spare-row macro|
+  |                  bira (fault table, ESP/RM/WORD) -> repair_reg (chain)    |
+  |                  func_req/func_rsp <-> port (CAM, spare row, IO shift,     |
+  |                  transparent engine) <-> main macro, spare-row macro      |
   +--------------------------------------------------------------------------+
 ```
 
@@ -40,11 +46,16 @@ logic and the macro and runs the test at one access per cycle over its own addre
 - Failure FIFO of 64 records, non-destructive head read from either master and explicit POP.
   Production mode drops and counts on overflow; diagnostic mode stalls at an address boundary and
   resumes by rerunning the program at speed with capture suppressed up to the stop point.
-
-Not built yet: redundancy analysis, repair steering with loaded repair (the steering and word CAM
-stages are in the functional path and pass through), the repair chain and fuse controller (the hub
-reports a blank fuse array right after reset), and the online transparent test. Their rules are in
-`doc/interface.rst`, and `dv/known_issues.txt` lists them.
+- Redundancy analysis per collar: fault table with stored IO vectors, must-repair during the test,
+  ESP or RM allocation over spare rows and spare IOs, WORD repair through an 8-entry CAM, and a
+  coverage check before any repair is claimed.
+- Repair steering in the functional path (word CAM, spare row, per-bit IO shift from registers),
+  one serial repair chain through every collar, fuse image with records for used spares only and a
+  CRC-32, programming with blank check, read-back and header last, and power-up load with record
+  checks that releases the functional ports on every outcome.
+- Online transparent test: read, inverse write, read and compare, restore per word, in idle or
+  stolen cycles, with functional writes to the held word merged in order, per-pass signatures, and
+  at most two cycles of functional wait.
 
 ## Layout
 

@@ -186,17 +186,17 @@ module amb_collar
       .mem_req_t (mem_req_t),
       .mem_rsp_t (mem_rsp_t)
   ) u_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .mode           (mode_q),
-      .func_en        (func_open),
-      .test_hold      (engine_busy),
-      .spare_row_valid(spare_row_valid),
-      .spare_row_addr (spare_row_addr),
-      .io_rd_shift    (io_rd_shift),
-      .io_wr_shift    (io_wr_shift),
-      .cam_valid      (cam_valid),
-      .cam_addr       (cam_addr),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mode            (mode_q),
+      .func_en         (func_open),
+      .test_hold       (engine_busy),
+      .spare_row_valid (spare_row_valid),
+      .spare_row_addr  (spare_row_addr),
+      .io_rd_shift     (io_rd_shift),
+      .io_wr_shift     (io_wr_shift),
+      .cam_valid       (cam_valid),
+      .cam_addr        (cam_addr),
       .online          (cmd.online),
       .repair_hold     (repair_applying),
       .online_busy     (online_busy),
@@ -207,20 +207,20 @@ module amb_collar
       .online_err_addr (online_err_addr),
       .online_misr_exp (online_misr_exp),
       .online_misr_obs (online_misr_obs),
-      .test_valid     (test_valid),
-      .test_op        (test_op),
-      .test_capture   (capture_en),
-      .test_busy      (test_busy),
-      .test_rd_valid  (test_rd_valid),
-      .test_rd        (test_rd),
-      .test_rd_raw    (test_rd_raw),
-      .test_rd_capture(test_rd_capture),
-      .func_req       (func_req),
-      .func_rsp       (func_rsp),
-      .mem_req        (mem_req),
-      .mem_rsp        (mem_rsp),
-      .spare_req      (spare_req),
-      .spare_rsp      (spare_rsp)
+      .test_valid      (test_valid),
+      .test_op         (test_op),
+      .test_capture    (capture_en),
+      .test_busy       (test_busy),
+      .test_rd_valid   (test_rd_valid),
+      .test_rd         (test_rd),
+      .test_rd_raw     (test_rd_raw),
+      .test_rd_capture (test_rd_capture),
+      .func_req        (func_req),
+      .func_rsp        (func_rsp),
+      .mem_req         (mem_req),
+      .mem_rsp         (mem_rsp),
+      .spare_req       (spare_req),
+      .spare_rsp       (spare_rsp)
   );
 
   // COMPARE
@@ -294,8 +294,8 @@ module amb_collar
     end else begin
       engine_done_q <= engine_done;
       if (cmd.start) begin
-        raw_run_q <= cmd.mode == MODE_RAW;
-        aborted_q <= 1'b0;
+        raw_run_q   <= cmd.mode == MODE_RAW;
+        aborted_q   <= 1'b0;
         analysing_q <= 1'b0;
       end else begin
         if (cmd.abort_run && engine_busy) aborted_q <= 1'b1;
@@ -360,12 +360,16 @@ module amb_collar
     logic [31:0] word;
     word = '0;
     for (int k = 0; k < MAX_SPARE_ROWS; k++) begin
-      if (addr == RegResultRow + 6'(k)) word = {bira_result.row_valid[k], 15'd0, bira_result.row[k]};
-      if (addr == RegActiveRow + 6'(k)) word = {repair_active.row_valid[k], 15'd0, repair_active.row[k]};
+      if (addr == RegResultRow + 6'(k))
+        word = {bira_result.row_valid[k], 15'd0, bira_result.row[k]};
+      if (addr == RegActiveRow + 6'(k))
+        word = {repair_active.row_valid[k], 15'd0, repair_active.row[k]};
     end
     for (int k = 0; k < MAX_SPARE_COLS; k++) begin
-      if (addr == RegResultCol + 6'(k)) word = {bira_result.col_valid[k], 23'd0, bira_result.col[k]};
-      if (addr == RegActiveCol + 6'(k)) word = {repair_active.col_valid[k], 23'd0, repair_active.col[k]};
+      if (addr == RegResultCol + 6'(k))
+        word = {bira_result.col_valid[k], 23'd0, bira_result.col[k]};
+      if (addr == RegActiveCol + 6'(k))
+        word = {repair_active.col_valid[k], 23'd0, repair_active.col[k]};
     end
     for (int k = 0; k < MAX_SPARE_WORDS; k++) begin
       if (addr == RegResultWord + 6'(k)) begin

@@ -25,10 +25,10 @@ module amb_link
 
   // The command and response flops have arrays of their own, apart from the link inputs, so the
   // linter sees no path from a link input to its output.
-  cmd_t  cmd_q     [STAGES];
-  rsp_t  rsp_q     [STAGES];
-  cmd_t  cmd_in    [STAGES];
-  rsp_t  rsp_in    [STAGES];
+  cmd_t  cmd_q     [  STAGES];
+  rsp_t  rsp_q     [  STAGES];
+  cmd_t  cmd_in    [  STAGES];
+  rsp_t  rsp_in    [  STAGES];
   logic  fail_valid[STAGES+1];
   logic  fail_ready[STAGES+1];
   fail_t fail_stage[STAGES+1];

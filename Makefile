@@ -26,8 +26,11 @@ synth:
 formal:
 	BUILD_DIR=$(BUILD_DIR) dv/formal/run.sh
 
-# Not set up yet: these targets fail rather than pass without running anything.
-coverage pnr:
+coverage:
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/coverage/run.sh
+
+# Not set up yet: this target fails rather than pass without running anything.
+pnr:
 	@echo "make $@: not set up in this release (see dv/known_issues.txt)"; exit 1
 
 clean:

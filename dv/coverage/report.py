@@ -1,0 +1,228 @@
+import argparse
+import fnmatch
+import os
+import re
+import sys
+from collections import defaultdict
+
+KINDS = ("line", "branch")
+
+
+def parse_key(key):
+    fields = {}
+    for item in key.split("\x01"):
+        if not item:
+            continue
+        name, sep, value = item.partition("\x02")
+        if not sep:
+            raise ValueError(item)
+        fields[name] = value
+    return fields
+
+
+def read_points(path):
+    points = []
+    bad = []
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            if not match:
+                bad.append(number)
+                continue
+            try:
+                fields = parse_key(match.group(1))
+            except ValueError:
+                bad.append(number)
+                continue
+            if "f" in fields:
+                fields["f"] = os.path.normpath(fields["f"])
+            points.append((fields, int(match.group(2))))
+    return points, bad
+
+
+def read_exclusions(path):
+    rules = []
+    bad = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 4)
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1]) if len(parts) > 1 else None
+            if len(parts) < 5 or not match or len(parts[4]) < 10:
+                bad.append(number)
+                continue
+            try:
+                re.compile(parts[2])
+            except re.error:
+                bad.append(number)
+                continue
+            first = int(match.group(1))
+            last = int(match.group(2) or first)
+            rules.append({"line": number, "file": parts[0], "first": first, "last": last,
+                          "scope": parts[2], "arm": parts[3], "reason": parts[4], "used": 0})
+    return rules, bad
+
+
+def excluded_by(rules, fields):
+    for rule in rules:
+        if fields.get("f") != rule["file"]:
+            continue
+        if not rule["first"] <= int(fields.get("l", "0")) <= rule["last"]:
+            continue
+        if not re.search(rule["scope"], fields.get("h", "")):
+            continue
+        if not fnmatch.fnmatchcase(fields.get("o", ""), rule["arm"]):
+            continue
+        return rule
+    return None
+
+
+def summary_totals(path):
+    totals = {}
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            match = re.match(r"\s*(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", text)
+            if match:
+                totals[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    return totals
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--summary", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--missing", type=int, default=0)
+    parser.add_argument("--details", required=True)
+    args = parser.parse_args()
+
+    failures = []
+    points, bad = read_points(args.data)
+    for number in bad:
+        failures.append(f"unparsed line {number} of {args.data}")
+    rules, bad_rules = read_exclusions(args.exclusions)
+    for number in bad_rules:
+        failures.append(f"unparsed exclusion at line {number} of {args.exclusions}"
+                        " (FILE LINES SCOPE ARM REASON)")
+
+    # Cross-check against verilator_coverage's own summary over every file
+    mine = defaultdict(lambda: [0, 0])
+    for fields, count in points:
+        kind = fields.get("t", "")
+        mine[kind][1] += 1
+        mine[kind][0] += count > 0
+    theirs = summary_totals(args.summary)
+    for kind in KINDS + ("covergroup",):
+        if kind not in theirs:
+            failures.append(f"verilator_coverage summary has no {kind} line")
+        elif tuple(mine[kind]) != theirs[kind]:
+            failures.append(f"{kind} points {mine[kind]} differ from verilator_coverage {theirs[kind]}")
+
+    # RTL line and branch points
+    per_file = defaultdict(lambda: {"hit": 0, "total": 0, "excluded": 0})
+    details = []
+    for fields, count in points:
+        kind = fields.get("t", "")
+        name = fields.get("f", "")
+        if kind not in KINDS or not name.startswith("rtl/"):
+            continue
+        rule = excluded_by(rules, fields)
+        where = f"{name}:{fields.get('l')} {kind} {fields.get('o', '')} {fields.get('h', '')}"
+        if rule:
+            rule["used"] += 1
+            per_file[name]["excluded"] += 1
+            details.append(f"excluded {count} {where}")
+            if count > 0:
+                failures.append(f"excluded point was hit {count} times: {where}"
+                                f" (exclusion line {rule['line']})")
+            continue
+        per_file[name]["total"] += 1
+        per_file[name]["hit"] += count > 0
+        details.append(f"{'hit' if count else 'MISSED'} {count} {where}")
+    for rule in rules:
+        if not rule["used"]:
+            failures.append(f"exclusion at line {rule['line']} matches no point")
+
+    # Cover points
+    groups = defaultdict(lambda: [0, 0])
+    unhit = []
+    for fields, count in points:
+        if fields.get("t") != "covergroup":
+            continue
+        group = fields.get("page", "").split("/")[-1]
+        groups[group][1] += 1
+        groups[group][0] += count > 0
+        if count == 0:
+            unhit.append(fields.get("h", ""))
+
+    with open(args.details, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(sorted(details)) + "\n")
+        handle.write("".join(f"unhit bin {name}\n" for name in sorted(unhit)))
+
+    # REPORT
+    hit = sum(entry["hit"] for entry in per_file.values())
+    total = sum(entry["total"] for entry in per_file.values())
+    excluded = sum(entry["excluded"] for entry in per_file.values())
+    for name in sorted(per_file):
+        entry = per_file[name]
+        print(f"{name:40s} {entry['hit']:5d}/{entry['total']:<5d} {percent(entry['hit'], entry['total']):5.1f}%"
+              f"  ({entry['excluded']} excluded)")
+    kinds = defaultdict(lambda: [0, 0])
+    for fields, count in points:
+        if fields.get("t") in KINDS and fields.get("f", "").startswith("rtl/") \
+                and not excluded_by(rules, fields):
+            kinds[fields["t"]][1] += 1
+            kinds[fields["t"]][0] += count > 0
+    print(f"{'total rtl/ line and branch points':40s} {hit:5d}/{total:<5d} {percent(hit, total):5.1f}%"
+          f"  ({excluded} excluded; line {kinds['line'][0]}/{kinds['line'][1]},"
+          f" branch {kinds['branch'][0]}/{kinds['branch'][1]})")
+    # The same points merged over instances, as verilator_coverage --annotate shows them
+    merged = {}
+    for fields, count in points:
+        if fields.get("t") in KINDS and fields.get("f", "").startswith("rtl/") \
+                and not excluded_by(rules, fields):
+            key = (fields["f"], fields.get("l"), fields.get("n"), fields["t"], fields.get("o"))
+            merged[key] = merged.get(key, False) or count > 0
+    print(f"{'source points (instances merged)':40s} {sum(merged.values()):5d}/{len(merged):<5d}"
+          f" {percent(sum(merged.values()), len(merged)):5.1f}%  (for information)")
+    lowest = sorted(per_file, key=lambda name: percent(per_file[name]["hit"], per_file[name]["total"]))
+    print("lowest: " + ", ".join(
+        f"{name.split('/')[-1]} {percent(per_file[name]['hit'], per_file[name]['total']):.1f}%"
+        for name in lowest[:10]))
+    bins_hit = sum(entry[0] for entry in groups.values())
+    bins_total = sum(entry[1] for entry in groups.values())
+    print(f"cover points: {bins_hit}/{bins_total} covergroup bins hit ("
+          + ", ".join(f"{group} {entry[0]}/{entry[1]}" for group, entry in sorted(groups.items()))
+          + f"); unhit bins in {args.details}")
+    if bins_total == 0:
+        failures.append("no covergroup bins in the coverage data")
+    if args.missing:
+        failures.append(f"{args.missing} runs left no coverage data")
+    if total == 0:
+        failures.append("no rtl/ line or branch points in the coverage data")
+
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if failures:
+        print(f"FAIL coverage check: {percent(hit, total):.1f}% of rtl/ line and branch points,"
+              " but the data is incomplete or inconsistent")
+        return 1
+    if percent(hit, total) >= args.target:
+        print(f"PASS coverage {percent(hit, total):.1f}% >= {args.target:g}%")
+        return 0
+    print(f"FAIL coverage {percent(hit, total):.1f}% < {args.target:g}%")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

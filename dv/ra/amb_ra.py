@@ -400,102 +400,97 @@ def allocation_signature(allocation: Allocation) -> Signature:
 
 
 # SPECIFIED HEURISTICS
-# ESP and RM as the specification words them, for comparison with the design: must-repair
-# taken to its fixed point, no table limit, then the scheme's line choice, spare binding to
-# usable spares in index order and the final cell check.
+# ESP and RM as the specification words them, for comparison with the design: spare IOs are column
+# lines like the main IOs, must-repair is applied again before every step, then the scheme's line
+# choice, spare rows bound by health, and the final cell check. The table limit is not modelled.
 def heuristic(fault_map: FaultMap, scheme: str) -> bool:
     shape = fault_map.shape
+    spare_rows, spare_cols = shape.spare_rows, shape.spare_cols
     cells = {(int(r), int(io)) for r, _, io in fault_map.main_cells()}
     spare_masks = fault_map.spare_masks()
     rows_out: list = []
     ios_out: list = []
 
-    # Must-repair over main rows and main IOs
-    changed = True
-    while changed:
-        changed = False
-        live = {(r, io) for r, io in cells if r not in rows_out and io not in ios_out}
-        for row in sorted({r for r, _ in live}):
-            count = len({io for r, io in live if r == row and io < shape.width})
-            if count > shape.spare_cols and row not in rows_out:
-                if len(rows_out) == shape.spare_rows:
-                    return False
-                rows_out.append(row)
-                changed = True
-        live = {(r, io) for r, io in cells if r not in rows_out and io not in ios_out}
-        for io in sorted({io for _, io in live if io < shape.width}):
-            count = len({r for r, i in live if i == io})
-            if count > shape.spare_rows and io not in ios_out:
-                if len(ios_out) == shape.spare_cols:
-                    return False
-                ios_out.append(io)
-                changed = True
-
     def uncovered():
         return {(r, io) for r, io in cells if r not in rows_out and io not in ios_out}
 
     def line_counts():
-        left = uncovered()
         rows: dict = {}
         ios: dict = {}
-        for r, io in left:
+        for r, io in uncovered():
             rows[r] = rows.get(r, 0) + 1
             ios[io] = ios.get(io, 0) + 1
         return rows, ios
 
-    if scheme == "RM":
-        while uncovered():
+    while True:
+        # Must-repair with what is left, the lowest row first, then the lowest IO
+        changed = True
+        while changed:
+            changed = False
             rows, ios = line_counts()
+            for row, count in sorted(rows.items()):
+                if count > spare_cols - len(ios_out):
+                    if len(rows_out) == spare_rows:
+                        return False
+                    rows_out.append(row)
+                    changed = True
+                    break
+            if changed:
+                continue
+            for io, count in sorted(ios.items()):
+                if count > spare_rows - len(rows_out):
+                    if len(ios_out) == spare_cols:
+                        return False
+                    ios_out.append(io)
+                    changed = True
+                    break
+        left = uncovered()
+        if not left:
+            break
+        rows, ios = line_counts()
+        row_left = len(rows_out) < spare_rows
+        io_left = len(ios_out) < spare_cols
+        if not row_left and not io_left:
+            return False
+        if scheme == "RM":
             best_row = max(rows.items(), key=lambda item: (item[1], -item[0]))
             best_io = max(ios.items(), key=lambda item: (item[1], -item[0]))
-            row_left = len(rows_out) < shape.spare_rows
-            io_left = len(ios_out) < shape.spare_cols
             if row_left and (not io_left or best_row[1] >= best_io[1]):
                 rows_out.append(best_row[0])
-            elif io_left:
-                ios_out.append(best_io[0])
             else:
-                break
-    else:
-        progress = True
-        while progress:
-            progress = False
-            rows, ios = line_counts()
-            for row in sorted(r for r, n in rows.items() if n > 1):
-                if len(rows_out) < shape.spare_rows and row not in rows_out:
+                ios_out.append(best_io[0])
+        else:
+            multi_rows = [r for r, n in sorted(rows.items()) if n > 1]
+            multi_ios = [i for i, n in sorted(ios.items()) if n > 1]
+            if multi_rows and row_left:
+                rows_out.append(multi_rows[0])
+            elif multi_ios and io_left:
+                ios_out.append(multi_ios[0])
+            else:
+                row, io = sorted(left)[0]
+                if row_left and spare_rows - len(rows_out) >= spare_cols - len(ios_out):
                     rows_out.append(row)
-                    progress = True
-            rows, ios = line_counts()
-            for io in sorted(i for i, n in ios.items() if n > 1):
-                if len(ios_out) < shape.spare_cols and io not in ios_out:
+                elif io_left:
                     ios_out.append(io)
-                    progress = True
-        for row, io in sorted(uncovered()):
-            if row in rows_out or io in ios_out:
-                continue
-            if len(rows_out) < shape.spare_rows:
-                rows_out.append(row)
-            elif len(ios_out) < shape.spare_cols:
-                ios_out.append(io)
+                else:
+                    rows_out.append(row)
 
-    # Binding: replaced rows to usable spare rows in index order, then unusable spare IOs below
-    # the highest IO in use are taken out too
+    # Spare rows in order of the fewest faulty IOs not taken out, the lower index on a tie; a
+    # spare row's faulty IOs are taken out too when the entries allow, else it is passed over
     listed = set(ios_out)
-    for _ in range(shape.spare_cols + 1):
-        used = set(data_ios(shape, sorted(listed)).tolist())
-        usable_rows = [k for k in range(shape.spare_rows)
-                       if not any((spare_masks[k] >> io) & 1 for io in used)]
-        replaced = dict(zip(usable_rows, sorted(rows_out)))
-        bad_spare_ios = {io for io in range(shape.width, shape.io_width)
-                         if any(r not in rows_out and i == io for r, i in cells)
-                         or any((spare_masks[k] >> io) & 1 for k in replaced)}
-        highest = max(used)
-        extra = {io for io in bad_spare_ios if io < highest and io not in listed}
-        if not extra or len(listed | extra) > shape.spare_cols:
+    listed_mask = sum(1 << io for io in listed)
+    order = sorted(range(spare_rows), key=lambda k: (popcount(spare_masks[k] & ~listed_mask), k))
+    chosen: list = []
+    for k in order:
+        if len(chosen) == len(rows_out):
             break
-        listed |= extra
-    if len(usable_rows) < len(rows_out) or len(listed) > shape.spare_cols:
+        extra = {io for io in range(shape.io_width) if (spare_masks[k] >> io) & 1} - listed
+        if len(listed | extra) <= spare_cols:
+            listed |= extra
+            chosen.append(k)
+    if len(chosen) < len(rows_out):
         return False
+    replaced = dict(zip(sorted(chosen), sorted(rows_out)))
     return not check(fault_map, Signature(rows=replaced, cols=sorted(listed)))
 
 

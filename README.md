@@ -75,11 +75,14 @@ Builds are selected by the `BUILD` parameter of `amb_top`: 0 default (16 collars
 
 The test command is `.ci/run`. It runs `make lint` (Verilator `-Wall` and slang on every build),
 `make elab` (Yosys: no latch, loop, undriven or multiply driven net), `make test` (unit testbenches
-and top-level tests from `dv/tests/cases/*.list`) and `make mutants`, and ends with
-`N passed, N failed`. Tests listed in `dv/known_issues.txt` run and report but do not fail it.
+and top-level tests from `dv/tests/cases/*.list`), `make formal` (SymbiYosys proofs and their
+Verilator runs) and `make mutants`, and ends with `N passed, N failed`. Tests listed in
+`dv/known_issues.txt` run and report but do not fail it. `make coverage` and `make synth` run
+outside CI, and `make pnr` is not set up.
 
-Needed on the machine: Verilator 5.052, slang, Yosys with `read_slang`, OpenOCD, GCC, Python 3.
-`.ci/run` installs the Debian packages among them when they are missing.
+Needed on the machine: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with its
+solvers, OpenOCD, GCC, Python 3 with NumPy. `.ci/run` installs the Debian packages among them, and
+NumPy from PyPI, when they are missing.
 
 ## Measured results
 
@@ -87,17 +90,22 @@ Figures below come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 66 passed, 0 failed | all pass | `make test` |
+| Tests (unit benches and top-level lists) | 89 passed, 0 failed | all pass | `make test` |
 | Lint, Verilator `-Wall` and slang | builds 0 to 4 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 4 | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
 | Operation rate | one access per cycle inside every element, every collar | one per cycle | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
 | Element turnaround | 0 idle cycles on every collar of the key-on; at most 4 after a width-15 LFSR element | at most 6 | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
-| Mutants (21 of 30 drawn, seven units) | 19 killed (17 in one full run, 2 in reruns of their rows after new checks), 2 waived as equivalent (argued, not proved) | every mutant killed or at most two waived | `make mutants` |
-| Setup slack at 450 MHz, slow corner, synthesized netlist | +715 ps (build 0, 261,290 cells), +799 ps (build 1) | no negative slack | `make synth BUILD=0` and `BUILD=1`, with the failure FIFO built from flops (see below) |
+| Repair rate, ESP and RM, per spare configuration | lowest 97.47% (ESP, 3 spare rows and 3 spare IOs); 98.50% and 98.59% at 4 and 4; 0 false claims over 36,000 maps | at least 97%, no false claim | `make test` (`tb_bira_mc`) |
+| Functional wait under online test, 90% traffic, highest rate | 2 cycles worst on every collar; no read wrong, every word as found | at most 2, no corruption | `make test` (`online_intrusion`, `tb_amb_online`) |
+| Power-up repair load, default build, every spare in use | 841 cycles (701-bit chain, 81 records, fuse read latency 4) | at most 4,096 | `make test` (`fuse_load_applied`, `tb_amb_repair`) |
+| Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
+| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12); online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W) | proved | `make formal` |
+| Line and branch coverage, default build | 87.7% after exclusions | 90% | `make coverage` |
+| Setup slack at 450 MHz, slow corner, synthesized netlist | +192 ps (build 0, 515,069 cells) | no negative slack | `make synth BUILD=0` |
+| Hold slack, fast corner, synthesized netlist | -1.3 ps at the failure FIFO's register-file write data, before clock-tree synthesis | no negative slack | `make synth BUILD=0` |
 
-The synthesis figures are from the netlist before placement, with ideal clocks. `make synth` with
-the committed configuration stops, because the RAM wrapper has no platform macro for the failure
-FIFO yet, so these runs raised the flow's memory limit in a local copy of the configuration.
-Redundancy, intrusion and fuse-load figures do not exist yet, because those units are not built.
-`make pnr`, `make formal` and `make coverage` are not set up. `dv/known_issues.txt` has the list.
+The repair-rate table in `doc/verification.rst` gives every configuration, the area and the
+analysis time of each scheme. Synthesis figures are from the netlist before placement, with ideal
+clocks, and build 4 was not synthesized. `dv/known_issues.txt` lists every miss and every check not
+run.

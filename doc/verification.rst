@@ -213,6 +213,45 @@ Coverage 90% lines and branches    Verilator line and branch coverage over the t
 Mutants                            30 one-line mutants drawn by ``dv/mutants/draw.sh``, each against its test        running
 =================================  ===============================================================================  =========
 
+Repair schemes compared
+-----------------------
+
+``tb_bira_mc`` (run by ``make test``) plays 2,000 fault maps per configuration into ``amb_bira``,
+half clustered (cells, 2x2 and small clusters, row and column segments, word-line and bit-line
+failures) and half scattered, about 30% of them with faults in spare rows or spare IOs, from fixed
+seeds. The rate counts the maps that the exhaustive allocator finds repairable. Analysis time runs
+from the end of the program to the result. Area is Yosys with the ASAP7 slow-corner library,
+fault table in flops, one shape per scheme.
+
+=======  ==========  ==========  =======  ============  ==============  ==================================
+Scheme   Maps        Repairable  Rate     False claims  Cycles (mean,   Area
+                                                        max)
+=======  ==========  ==========  =======  ============  ==============  ==================================
+ESP      16,000      7,797       99.24%   0             62.4, 338       2,815 um², 20,967 cells (4096x72, 4/4)
+RM       16,000      7,797       99.29%   0             62.5, 338       2,860 um², 21,470 cells (4096x72, 4/4)
+WORD     4,000       2,199       100%     0             2.0, 2          74.6 um², 567 cells (640x32, 8 words)
+=======  ==========  ==========  =======  ============  ==============  ==================================
+
+Per configuration (spare rows and spare IOs), ESP and RM:
+
+=============================  ========  ========  =============
+Shape                          ESP       RM        Cycles (mean)
+=============================  ========  ========  =============
+512x64 mux 4, 1 and 1          99.58%    99.58%    31
+2048x39 mux 4, 2 and 1         99.60%    99.60%    50
+1024x72 mux 4, 2 and 2         99.40%    99.29%    67
+4096x72 mux 8, 4 and 4         98.50%    98.59%    186
+256x32 mux 2, 0 and 2          100%      100%      9
+1024x40 mux 4, 4 and 0         100%      100%      30
+320x20 mux 2, 0 and 4          100%      100%      10
+512x24 mux 2, 3 and 3          97.47%    97.82%    116
+=============================  ========  ========  =============
+
+The two schemes differ only in the line they take once must-repair has nothing to force, and on
+these maps that choice rarely matters. WORD repairs every map with at most 8 failing words. Its
+area is small because its table is the CAM list itself, but a word-line or bit-line failure uses
+up all of its entries at once, so it suits only the small collars it is given.
+
 Formal
 ------
 

@@ -64,6 +64,10 @@ transparent online test.
 | `rtl/` | RTL and file lists (`rtl/amb.f` is the whole design) |
 | `rtl/pkg/amb_pkg.sv` | configuration struct, builds, link and port types, register map |
 | `dv/` | testbench, reference model, memory and fuse models, unit testbenches, test lists |
+| `dv/ra/` | exhaustive repair allocator and fault map generator (Python, NumPy) |
+| `dv/formal/` | SymbiYosys proofs of the failure FIFO and the online port |
+| `dv/coverage/` | coverage build, exclusions with reasons, cover points |
+| `dv/mutants/` | mutant table, draw and run scripts, waivers |
 | `doc/` | interface specification, architecture, design review, verification plan |
 | `sw/amb_regs.h` | C register header |
 | `syn/` | lint, elaboration and synthesis scripts, ASAP7 flow configuration |

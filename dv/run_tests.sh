@@ -79,17 +79,8 @@ builds=$(printf '%s\n' "${tests[@]}" | awk 'NF {print $1}' | sort -un |
   awk '{print ($1 == 4 ? 0 : $1 == 0 ? 1 : 2), $1}' | sort -n -k1,1 -k2,2 | awk '{print $2}')
 
 # SOURCES
-sources=(-F "$RTL_F")
-if [ -f dv/model/model.f ]; then
-  sources+=(-F dv/model/model.f)
-else
-  sources+=(dv/model/amb_model_pkg.sv)
-fi
-sources+=(dv/mem/amb_sram_model.sv dv/mem/amb_fuse_model.sv)
+sources=(-F "$RTL_F" -F dv/tb/tb.f)
 defines=()
-[ -f dv/tests/march_tests.svh ] && defines+=(+define+AMB_MARCH_TESTS)
-sources+=(dv/tb/amb_tb_if.sv dv/tb/amb_tb_pkg.sv dv/tb/amb_tests_pkg.sv dv/tb/tb_top.sv
-  dv/tb/amb_bitbang.c)
 
 # TASKS
 # Builds, unit benches and test runs share JOBS slots. The long tasks (builds and unit benches)

@@ -48,18 +48,9 @@ for list in dv/tests/cases/*.list; do
 done
 
 # SOURCES
-# The same sources and defines as dv/run_tests.sh, plus the bound cover point modules
-sources=(-F "$RTL_F")
-if [ -f dv/model/model.f ]; then
-  sources+=(-F dv/model/model.f)
-else
-  sources+=(dv/model/amb_model_pkg.sv)
-fi
-sources+=(dv/mem/amb_sram_model.sv dv/mem/amb_fuse_model.sv)
+# The testbench file list that dv/run_tests.sh uses, plus the bound cover point modules
+sources=(-F "$RTL_F" -F dv/tb/tb.f dv/coverage/amb_cover.sv)
 defines=()
-[ -f dv/tests/march_tests.svh ] && defines+=(+define+AMB_MARCH_TESTS)
-sources+=(dv/tb/amb_tb_if.sv dv/tb/amb_tb_pkg.sv dv/tb/amb_tests_pkg.sv dv/tb/tb_top.sv
-  dv/tb/amb_bitbang.c dv/coverage/amb_cover.sv)
 
 # BUILD
 rm -f "$out"/run/*.dat "$out"/run/*.result "$out/merged.dat" "$out/obj/tb"

@@ -1,0 +1,9 @@
++define+AMB_MARCH_TESTS
+-F ../model/model.f
+../mem/amb_sram_model.sv
+../mem/amb_fuse_model.sv
+amb_tb_if.sv
+amb_tb_pkg.sv
+amb_tests_pkg.sv
+tb_top.sv
+amb_bitbang.c

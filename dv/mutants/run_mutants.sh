@@ -97,6 +97,18 @@ run_one() {
     rm -rf "$copy"
     return 0
   fi
+  # A survivor with an equivalence proof in dv/mutants/eqy is proved against the unmutated tree
+  local proof="$root/dv/mutants/eqy/m$id.eqy"
+  if [ -f "$proof" ]; then
+    sed -e "s|@GOLD@|$root|g" -e "s|@GATE@|$copy|g" "$proof" >"$copy/m$id.eqy"
+    if (cd "$copy" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -f "m$id.eqy") >"$copy/eqy.log" 2>&1 &&
+      grep -q "DONE (PASS" "$copy/eqy.log"; then
+      echo "EQUIVALENT m$id $unit $file:$at ($old -> $new): proved by eqy, dv/mutants/eqy/m$id.eqy"
+      return 0
+    fi
+    echo "SURVIVED m$id $unit $file:$at ($old -> $new) under $test, eqy proof failed (log: $copy/eqy.log)"
+    return 1
+  fi
   if [ -f "$waivers" ] && grep -qE "^m$id[[:space:]]" "$waivers"; then
     echo "WAIVED m$id $unit $file:$at: $(grep -E "^m$id[[:space:]]" "$waivers" | cut -f2-)"
     rm -rf "$copy"
@@ -128,12 +140,13 @@ weight() {
 rm -f "$out/times.txt"
 results=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
   [ -n "$id" ] || continue
+  if [ -n "${MUTANTS:-}" ] && ! [[ " $MUTANTS " == *" $id "* ]]; then continue; fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(weight "$test")" "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | sort -t$'\t' -k1,1nr -k2,2n | while IFS=$'\t' read -r _ id unit file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
 echo "$results" | sort -V -k2,2
-passed=$(echo "$results" | grep -cE '^(KILLED|WAIVED)')
+passed=$(echo "$results" | grep -cE '^(KILLED|WAIVED|EQUIVALENT)')
 failed=$(echo "$results" | grep -cE '^(SURVIVED|GONE|NOBUILD|TIMEOUT|NOTEST)')
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -329,9 +329,17 @@ module tb_amb_bira_harness
   endfunction
 
   // RUNS
+  // A broken design can make every map wait for its allocation watchdog, so the bench stops once
+  // one shape has collected enough errors to be judged.
+  localparam int unsigned ErrorLimit = 50;
+
   function automatic void error(input string what);
     errors++;
     $display("ERROR %s: %s", NAME, what);
+    if (errors >= ErrorLimit) begin
+      $display("FAIL tb_amb_bira: %0d errors in %s, stopped", errors, NAME);
+      $finish;
+    end
   endfunction
 
   task automatic pulse_clear();

@@ -330,8 +330,8 @@ module tb_amb_bira_harness
 
   // RUNS
   // A broken design can make every map wait for its allocation watchdog, so the bench stops once
-  // one shape has collected enough errors to be judged.
-  localparam int unsigned ErrorLimit = 50;
+  // one shape has collected ten errors.
+  localparam int unsigned ErrorLimit = 10;
 
   function automatic void error(input string what);
     errors++;

@@ -424,7 +424,7 @@ Code  Command         Effect
 2     ABORT           Stop everything running. Accepted always, and with no effect when idle.
 3     KEYON           Start a key-on test (see `Key-on test`_).
 4     FIFO_CLEAR      Drop every FIFO entry and clear FIFO_OVERFLOW.
-5     REPAIR_APPLY    Apply every repairable analysis result (see `Registers and commands`_ of the fuses).
+5     REPAIR_APPLY    Apply every repairable analysis result (see `Fuse registers and commands`_).
 6     FUSE_PROGRAM    Program the fuse image from the chain (see `Programming`_).
 7     FUSE_LOAD       Load the fuse image again (see `Power-up load`_).
 8     ONLINE_START    Start the online test (see `Online transparent test`_).
@@ -1127,8 +1127,8 @@ ends with FUSE_STATE unchanged, or, on an error, with the error code in FUSE_STA
 INT_FUSE_ERR set. A programming cut short by a core reset leaves a header of 0, so the next load
 finds the array blank, or the records already written and no header.
 
-Registers and commands
-~~~~~~~~~~~~~~~~~~~~~~
+Fuse registers and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 =======  ===========  ======  =======  ==============================================================
 Offset   Name         Access  Reset    Fields
@@ -1155,17 +1155,17 @@ The online test checks the memories in mission mode without disturbing the funct
 runs on the collars selected by ONLINE_MASK, in repaired mode (through the repair steering), while
 the functional ports stay open.
 
-Registers and commands
-~~~~~~~~~~~~~~~~~~~~~~
+Online registers and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=======  ===============  ======  ==========  ==========================================================
-Offset   Name             Access  Reset       Fields
-=======  ===============  ======  ==========  ==========================================================
+=======  ===============  ======  ===========  ==========================================================
+Offset   Name             Access  Reset        Fields
+=======  ===============  ======  ===========  ==========================================================
 0xD00    ONLINE_CTRL      RWS     0x0004_0010  [15:0] rate, idle cycles between word tests of a collar; [23:16] steal threshold in cycles
-0xD04    ONLINE_MASK_LO   RWS     0           collars 0 to 31
-0xD08    ONLINE_MASK_HI   RWS     0           collars 32 to 63
-0xD0C    ONLINE_STATUS    RO      0           [0] active, [1] error, [7:2] first failing collar, [31:16] completed passes, summed over collars, saturating
-=======  ===============  ======  ==========  ==========================================================
+0xD04    ONLINE_MASK_LO   RWS     0            collars 0 to 31
+0xD08    ONLINE_MASK_HI   RWS     0            collars 32 to 63
+0xD0C    ONLINE_STATUS    RO      0            [0] active, [1] error, [7:2] first failing collar, [31:16] completed passes, summed over collars, saturating
+=======  ===============  ======  ===========  ==========================================================
 
 ONLINE_START latches the shadows and enables the test on the masked collars that the build has.
 It is rejected while the command path is busy, while a fuse load or programming runs, and while

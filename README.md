@@ -95,6 +95,7 @@ Figures below come from the named make target on an 8-core machine.
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
 | Tests (unit benches and top-level lists) | 89 passed, 0 failed | all pass | `make test` |
+| Whole CI run, 8 jobs | 147 passed, 0 failed in about 33 minutes (lint and elab 140 s, test 520 s, formal 412 s, mutants 927 s; 10,100 CPU seconds) | ten minutes for lint, elab and test | `.ci/run` |
 | Lint, Verilator `-Wall` and slang | builds 0 to 4 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 4 | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
@@ -105,7 +106,7 @@ Figures below come from the named make target on an 8-core machine.
 | Power-up repair load, default build, every spare in use | 841 cycles (701-bit chain, 81 records, fuse read latency 4) | at most 4,096 | `make test` (`fuse_load_applied`, `tb_amb_repair`) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12); online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W) | proved | `make formal` |
-| Mutants (30 drawn over ten units) | MUTANT_ROW | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
+| Mutants (30 drawn over ten units) | 27 killed, 1 proved equivalent by eqy (m23), 2 waived as equivalent by argument (m16, m28) | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage, default build | 87.7% after exclusions | 90% | `make coverage` |
 | Setup slack at 450 MHz, slow corner, synthesized netlist | +192 ps (build 0, 515,069 cells) | no negative slack | `make synth BUILD=0` |
 | Hold slack, fast corner, synthesized netlist | -1.3 ps at the failure FIFO's register-file write data, before clock-tree synthesis | no negative slack | `make synth BUILD=0` |

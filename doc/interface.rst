@@ -322,8 +322,9 @@ Offset                         Name                Access  Reset                
 0xA04 + 8e                     PROG_DESC_HI        RW      0                               order, mode, background, operation count
 0xC00 + 4k                     PROG_TABLE          RW      0                               k = 0 to 3: [5:0] first entry, [12:8] element count minus one
 0xD00 to 0xD0C                 ONLINE_*            see     see text                        see `Online transparent test`_
-0xE00 to 0xE04                 FUSE_*              RO      0                               see `Repair steering, chain and fuses`_
+0xE00 to 0xE08                 FUSE_*              RO      0                               see `Repair steering, chain and fuses`_
 0x4000 + 0x100c + 4r           collar window       RO      0                               r = 0 to 63, see `Collar window`_
+0x8000 + 0x200c + 4r           collar counts       RO      0                               r = 0 to 127, see `Fail counters`_
 =============================  ==================  ======  ==============================  ===================================================
 
 GROUP_CFG resets to enable 1 for ``g`` below the group count and 0 above it, program 0 (March C-),
@@ -410,6 +411,35 @@ r     Name            Meaning
 
 Other words read 0. A window of a collar that the build does not have reads 0 without wait states.
 Writes to the window are answered with ``pslverr``.
+
+Fail counters
+~~~~~~~~~~~~~
+
+Every collar, with or without spares, counts its failing compared read operations per IO and per
+physical row. Collar ``c``'s count word ``r`` is read at ``0x8000 + 0x200 x c + 4 x r``, with the
+same wait states and rules as the window above.
+
+=======  ==============  ========================================================================
+r        Name            Meaning
+=======  ==============  ========================================================================
+0        COUNT_STATUS    [3:0] rows tracked (0 to 8), [4] row table overflow, [31:16] failing reads in untracked rows, saturating at 0xFFFF.
+8+k      COUNT_ROW       k = 0 to 7: [16:0] physical row of tracked row ``k``, [31:24] its failing reads, saturating at 255. 0 when the entry is unused.
+16+j     COUNT_IO        j = 0 to 36: IO ``4j + b`` in bits ``8b + 7`` to ``8b``, its failing reads, saturating at 255.
+=======  ==============  ========================================================================
+
+* One failing compared read operation counts once, in its row and in every IO of its failing IO
+  vector. A hammer read counts once for the whole operation, like its fail record. Reads that a
+  diagnostic rerun suppresses are not counted again, and a record dropped at a full queue or FIFO
+  is still counted.
+* In raw mode rows are rows of the raw space (spare row ``k`` is row ``depth / mux + k``) and IOs
+  run over ``W + C``. In repaired mode rows are the main physical rows of the logical addresses,
+  whatever the steering does with them, and IOs run over the ``W`` data bits. Online test is not
+  counted.
+* Rows are tracked in the order in which they first fail, up to eight. A failing read in a row
+  that is not tracked when all eight entries are in use sets the overflow bit and counts in bits
+  31:16 of COUNT_STATUS, and is never tracked later in the run.
+* Every count is cleared when the collar starts a program, and holds after the program until the
+  next start. IO counts at and above the compared width read 0.
 
 Commands and errors
 -------------------
@@ -1118,14 +1148,15 @@ Programming
 FUSE_PROGRAM captures the chain and moves it once round, with its output fed back to its input, so
 that every segment holds what it held after the capture. On the way it writes one record for every
 valid entry. Before writing any word of the image it reads that word, and a word that is not 0
-stops the programming with FUSE_ERR_NOT_BLANK. After the records and the CRC are written it reads
-them back. The CRC word is compared exactly, and the records through the CRC of the words read
-back, which finds every difference of up to three bits. A difference stops it with
-FUSE_ERR_VERIFY. The header is written last, and only
-when everything before it succeeded, then read back. Programming does not apply the chain. It
-ends with FUSE_STATE unchanged, or, on an error, with the error code in FUSE_STATUS and
-INT_FUSE_ERR set. A programming cut short by a core reset leaves a header of 0, so the next load
-finds the array blank, or the records already written and no header.
+stops the programming with FUSE_ERR_NOT_BLANK. Every word written (each record, the CRC word and the
+header) is read back and compared with the word written, bit for bit. The first word that differs
+stops the programming with FUSE_ERR_VERIFY, and FUSE_VERIFY names its fuse word address. The
+header is written last, and only when every record and the CRC word have been written and read
+back correctly. Programming does not apply the chain. It ends with FUSE_STATE unchanged, or, on an
+error, with the error code in FUSE_STATUS and INT_FUSE_ERR set. A programming cut short by a core
+reset or by a verify error before the header leaves a header of 0, so the next load finds the array
+blank. A header that reads back wrong is reported the same way, and the next load finds it bad
+(corrupt) or blank. Either load releases the functional ports as described above.
 
 Fuse registers and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1135,6 +1166,7 @@ Offset   Name         Access  Reset    Fields
 =======  ===========  ======  =======  ==============================================================
 0xE00    FUSE_STATUS  RO      0        [1:0] fuse state, [2] busy, [3] programmed since reset, [7:4] error code of the last load or programming, [25:16] records of the last load or programming
 0xE04    FUSE_CYCLES  RO      0        cycles of the last load, from its start to its end
+0xE08    FUSE_VERIFY  RO      0        [31] valid, [9:0] fuse word address of the first word that read back wrong in the last programming; cleared when a programming starts
 =======  ===========  ======  =======  ==============================================================
 
 Error codes: 0 none, 1 CRC mismatch, 2 bad header, 3 bad count, 4 record order, 5 bad record, 6

@@ -41,7 +41,9 @@
 #define AMB_REG_ONLINE_STATUS      0x0D0Cu
 #define AMB_REG_FUSE_STATUS        0x0E00u
 #define AMB_REG_FUSE_CYCLES        0x0E04u
+#define AMB_REG_FUSE_VERIFY        0x0E08u
 #define AMB_REG_COLLAR_WINDOW(c, r) (0x4000u + 0x100u * (unsigned)(c) + 4u * (unsigned)(r))
+#define AMB_REG_COLLAR_COUNT(c, r) (0x8000u + 0x200u * (unsigned)(c) + 4u * (unsigned)(r))
 
 /* Limits */
 #define AMB_MAX_COLLARS            64u
@@ -332,6 +334,23 @@
 #define AMB_COLLAR_ONLINE_ERROR    41u
 #define AMB_COLLAR_ONLINE_EXP      42u
 #define AMB_COLLAR_ONLINE_OBS      43u
+
+/* Collar count words */
+#define AMB_COUNT_STATUS           0u
+#define AMB_COUNT_ROW(k)           (8u + (unsigned)(k))
+#define AMB_COUNT_IO(j)            (16u + (unsigned)(j))
+#define AMB_COUNT_ROWS             8u
+#define AMB_COUNT_MAX              255u
+#define AMB_COUNT_UNTRACKED_MAX    0xFFFFu
+#define AMB_COUNT_STATUS_ROWS_MASK 0xFu
+#define AMB_COUNT_STATUS_OVERFLOW  (1u << 4)
+#define AMB_COUNT_STATUS_UNTRACKED_POS 16u
+#define AMB_COUNT_ROW_ROW_MASK     0x1FFFFu
+#define AMB_COUNT_ROW_COUNT_POS    24u
+
+/* FUSE_VERIFY fields */
+#define AMB_FUSE_VERIFY_VALID      (1u << 31)
+#define AMB_FUSE_VERIFY_ADDR_MASK  0x3FFu
 
 #define AMB_COLLAR_STATE_BUSY      (1u << 0)
 #define AMB_COLLAR_STATE_DONE      (1u << 1)

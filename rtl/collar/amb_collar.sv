@@ -36,23 +36,23 @@ module amb_collar
   localparam int unsigned QueueDepth = 10 + int'(SHAPE.read_lat);
 
   // Collar register window
-  localparam logic [5:0] RegState = 6'd0;
-  localparam logic [5:0] RegFailCount = 6'd1;
-  localparam logic [5:0] RegDropCount = 6'd2;
-  localparam logic [5:0] RegOpCount = 6'd3;
-  localparam logic [5:0] RegElemCount = 6'd4;
-  localparam logic [5:0] RegRepairResult = 6'd5;
-  localparam logic [5:0] RegRepairActive = 6'd6;
-  localparam logic [5:0] RegResultRow = 6'd8;  // + k, k < 4
-  localparam logic [5:0] RegResultCol = 6'd12;  // + k, k < 4
-  localparam logic [5:0] RegResultWord = 6'd16;  // + k, k < 8
-  localparam logic [5:0] RegActiveRow = 6'd24;
-  localparam logic [5:0] RegActiveCol = 6'd28;
-  localparam logic [5:0] RegActiveWord = 6'd32;
-  localparam logic [5:0] RegOnlineState = 6'd40;
-  localparam logic [5:0] RegOnlineError = 6'd41;
-  localparam logic [5:0] RegOnlineExp = 6'd42;
-  localparam logic [5:0] RegOnlineObs = 6'd43;
+  localparam logic [COLLAR_REG_W-1:0] RegState = 8'd0;
+  localparam logic [COLLAR_REG_W-1:0] RegFailCount = 8'd1;
+  localparam logic [COLLAR_REG_W-1:0] RegDropCount = 8'd2;
+  localparam logic [COLLAR_REG_W-1:0] RegOpCount = 8'd3;
+  localparam logic [COLLAR_REG_W-1:0] RegElemCount = 8'd4;
+  localparam logic [COLLAR_REG_W-1:0] RegRepairResult = 8'd5;
+  localparam logic [COLLAR_REG_W-1:0] RegRepairActive = 8'd6;
+  localparam logic [COLLAR_REG_W-1:0] RegResultRow = 8'd8;  // + k, k < 4
+  localparam logic [COLLAR_REG_W-1:0] RegResultCol = 8'd12;  // + k, k < 4
+  localparam logic [COLLAR_REG_W-1:0] RegResultWord = 8'd16;  // + k, k < 8
+  localparam logic [COLLAR_REG_W-1:0] RegActiveRow = 8'd24;
+  localparam logic [COLLAR_REG_W-1:0] RegActiveCol = 8'd28;
+  localparam logic [COLLAR_REG_W-1:0] RegActiveWord = 8'd32;
+  localparam logic [COLLAR_REG_W-1:0] RegOnlineState = 8'd40;
+  localparam logic [COLLAR_REG_W-1:0] RegOnlineError = 8'd41;
+  localparam logic [COLLAR_REG_W-1:0] RegOnlineExp = 8'd42;
+  localparam logic [COLLAR_REG_W-1:0] RegOnlineObs = 8'd43;
 
   // MODE
   amb_mode_e mode_q;
@@ -356,26 +356,26 @@ module amb_collar
   endfunction
 
   // Result and active repair entries, zero outside their ranges
-  function automatic logic [31:0] entry_word(input logic [5:0] addr);
+  function automatic logic [31:0] entry_word(input logic [COLLAR_REG_W-1:0] addr);
     logic [31:0] word;
     word = '0;
     for (int k = 0; k < MAX_SPARE_ROWS; k++) begin
-      if (addr == RegResultRow + 6'(k))
+      if (addr == RegResultRow + 8'(k))
         word = {bira_result.row_valid[k], 15'd0, bira_result.row[k]};
-      if (addr == RegActiveRow + 6'(k))
+      if (addr == RegActiveRow + 8'(k))
         word = {repair_active.row_valid[k], 15'd0, repair_active.row[k]};
     end
     for (int k = 0; k < MAX_SPARE_COLS; k++) begin
-      if (addr == RegResultCol + 6'(k))
+      if (addr == RegResultCol + 8'(k))
         word = {bira_result.col_valid[k], 23'd0, bira_result.col[k]};
-      if (addr == RegActiveCol + 6'(k))
+      if (addr == RegActiveCol + 8'(k))
         word = {repair_active.col_valid[k], 23'd0, repair_active.col[k]};
     end
     for (int k = 0; k < MAX_SPARE_WORDS; k++) begin
-      if (addr == RegResultWord + 6'(k)) begin
+      if (addr == RegResultWord + 8'(k)) begin
         word = {bira_result.word_valid[k], 15'd0, bira_result.word[k]};
       end
-      if (addr == RegActiveWord + 6'(k)) begin
+      if (addr == RegActiveWord + 8'(k)) begin
         word = {repair_active.word_valid[k], 15'd0, repair_active.word[k]};
       end
     end

@@ -70,7 +70,7 @@ module amb_apb_regs
     // Collar register window
     output logic coll_rd_req,
     output logic [COLLAR_ID_W-1:0] coll_rd_collar,
-    output logic [5:0] coll_rd_addr,
+    output logic [COLLAR_REG_W-1:0] coll_rd_addr,
     input logic coll_rd_ack,
     input logic [31:0] coll_rd_data,
     // Repair and fuses
@@ -656,7 +656,7 @@ module amb_apb_regs
           end else if (region == REGION_COLLAR_WINDOW && window_valid && !access_write) begin
             coll_rd_req <= 1'b1;
             coll_rd_collar <= access_addr[13:8];
-            coll_rd_addr <= access_addr[7:2];
+            coll_rd_addr <= {2'b00, access_addr[7:2]};
             access_state <= ACCESS_COLLAR;
           end else begin
             response_data <= access_write ? '0 : current;

@@ -156,7 +156,7 @@ module amb_hub
   logic fifo_clear;
   logic coll_rd_req;
   logic [COLLAR_ID_W-1:0] coll_rd_collar;
-  logic [5:0] coll_rd_addr;
+  logic [COLLAR_REG_W-1:0] coll_rd_addr;
   logic coll_rd_ack;
   logic [31:0] coll_rd_data;
   logic [MAX_GROUPS-1:0][BUDGET_W-1:0] group_width;
@@ -322,7 +322,7 @@ module amb_hub
   logic window_issue;
   logic window_pending;
   logic [COLLAR_ID_W-1:0] window_collar;
-  logic [5:0] window_addr;
+  logic [COLLAR_REG_W-1:0] window_addr;
   logic window_hit;
   logic [31:0] window_data;
 

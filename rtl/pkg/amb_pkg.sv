@@ -20,6 +20,15 @@ package amb_pkg;
   localparam int unsigned GROUP_ID_W = 3;
   localparam int unsigned SLOT_ID_W = 3;
 
+  // FAIL COUNTERS
+  localparam int unsigned COLLAR_REG_W = 8;  // collar register index over the link
+  localparam int unsigned COUNT_REG_BASE = 64;  // count word r is collar register 64 + r
+  localparam int unsigned COUNT_ROWS = 8;  // failing rows tracked per collar
+  localparam int unsigned COUNT_W = 8;  // saturating per-IO and per-row counts
+  localparam int unsigned COUNT_UNTRACKED_W = 16;
+  localparam int unsigned COUNT_ROW_WORD = 8;  // count words 8 to 15, one per tracked row
+  localparam int unsigned COUNT_IO_WORD = 16;  // count words 16 to 52, four IOs each
+
   // PROGRAMS
   localparam int unsigned PROG_ELEMS = 32;
   localparam int unsigned ELEM_OPS = 8;
@@ -451,7 +460,7 @@ package amb_pkg;
     logic chain_capture;  // segment from the repairable analysis result, else the active state
     logic chain_apply;  // segment into the active repair state
     logic reg_rd_valid;
-    logic [5:0] reg_rd_addr;
+    logic [COLLAR_REG_W-1:0] reg_rd_addr;  // window words 0 to 63, count words at 64 + r
   } amb_cmd_t;
 
   // One fail record per failing read operation
@@ -679,7 +688,9 @@ package amb_pkg;
   localparam logic [15:0] REG_ONLINE_STATUS = 16'h0D0C;
   localparam logic [15:0] REG_FUSE_STATUS = 16'h0E00;
   localparam logic [15:0] REG_FUSE_CYCLES = 16'h0E04;
+  localparam logic [15:0] REG_FUSE_VERIFY = 16'h0E08;
   localparam logic [15:0] REG_COLLAR_WINDOW = 16'h4000;  // + 0x100 c + 4 r, wait states
+  localparam logic [15:0] REG_COLLAR_COUNT = 16'h8000;  // + 0x200 c + 4 r, wait states
 
   // Bits of STATUS
   localparam int unsigned ST_BUSY = 0;

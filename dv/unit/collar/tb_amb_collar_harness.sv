@@ -275,7 +275,7 @@ module tb_amb_collar_harness
     idle(4);
   endtask
 
-  task automatic reg_read(logic [5:0] index, output logic [31:0] data);
+  task automatic reg_read(logic [COLLAR_REG_W-1:0] index, output logic [31:0] data);
     @(negedge clk);
     cmd.reg_rd_valid = 1'b1;
     cmd.reg_rd_addr  = index;

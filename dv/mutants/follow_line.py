@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
-"""Print where a drawn line sits now: follow it through git from the commit that added its row."""
+"""Print where a drawn line sits now: follow it through git from the commit that set its row."""
 import re
 import subprocess
 import sys
+
+
+TABLE = "dv/mutants/mutants.tsv"
 
 
 def git(root, *args):
@@ -11,13 +14,22 @@ def git(root, *args):
 
 def main():
     root, row, path, line = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
-    # The commit that first added this exact table row
-    commits = git(root, "log", "--reverse", "--format=%H", "-S", row, "--",
-                  "dv/mutants/mutants.tsv").split()
-    if not commits:
+    # The first commit whose table holds this row with its present file and line, so that a row
+    # moved to another file is followed from the commit that moved it
+    base = None
+    prefix = row.lstrip("\n")
+    for commit in git(root, "log", "--reverse", "--format=%H", "--", TABLE).split():
+        for entry in git(root, "show", f"{commit}:{TABLE}").splitlines():
+            fields = entry.split("\t")
+            if entry.startswith(prefix) and fields[3:5] == [path, str(line)]:
+                base = commit
+                break
+        if base:
+            break
+    if base is None:
         print(line)
         return 0
-    diff = git(root, "diff", "-U0", commits[0], "--", path)
+    diff = git(root, "diff", "-U0", base, "--", path)
     shift = 0
     for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
         old_start = int(match.group(1))

@@ -3,4 +3,8 @@
 amb_tap.sv
 amb_tap_bridge.sv
 amb_status.sv
+amb_apb_pkg.sv
+amb_apb_access.sv
+amb_apb_command.sv
+amb_apb_read.sv
 amb_apb_regs.sv

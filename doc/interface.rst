@@ -431,15 +431,17 @@ r        Name            Meaning
   vector. A hammer read counts once for the whole operation, like its fail record. Reads that a
   diagnostic rerun suppresses are not counted again, and a record dropped at a full queue or FIFO
   is still counted.
-* In raw mode rows are rows of the raw space (spare row ``k`` is row ``depth / mux + k``) and IOs
-  run over ``W + C``. In repaired mode rows are the main physical rows of the logical addresses,
-  whatever the steering does with them, and IOs run over the ``W`` data bits. Online test is not
-  counted.
+* In raw mode rows are the physical rows of the raw space (main rows after scrambling, spare row
+  ``k`` is row ``depth / mux + k``) and IOs run over ``W + C``. In repaired mode rows are the main
+  physical rows of the logical addresses, whatever the steering does with them, and IOs run over
+  the ``W`` data bits. Online test is not counted.
 * Rows are tracked in the order in which they first fail, up to eight. A failing read in a row
   that is not tracked when all eight entries are in use sets the overflow bit and counts in bits
   31:16 of COUNT_STATUS, and is never tracked later in the run.
-* Every count is cleared when the collar starts a program, and holds after the program until the
-  next start. IO counts at and above the compared width read 0.
+* Every count is cleared when the collar starts a program, and holds after the program, an aborted
+  one included, until the next start. IO counts at and above the compared width read 0.
+* Counts read during a run may lag FAIL_COUNT by one cycle. They are final once the collar shows
+  done.
 
 Commands and errors
 -------------------

@@ -250,6 +250,8 @@ module amb_collar
 
   // FAILURE CAPTURE
   logic op_failed;
+  logic [MAX_RAW_ADDR_W-1:0] op_failed_addr;
+  logic [MAX_IO_W-1:0] op_failed_bits;
   logic fail_drop;
 
   amb_fail_capture #(
@@ -257,23 +259,47 @@ module amb_collar
       .COLLAR_ID(COLLAR_ID),
       .DEPTH    (QueueDepth)
   ) u_fail_capture (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .diag        (diag_q),
-      .clear       (cmd.start),
-      .in_valid    (cmp_valid),
-      .in_cmp      (cmp_cmp),
-      .in_fail     (cmp_fail),
-      .in_bits     (cmp_bits),
-      .in_tag      (cmp_tag),
-      .in_capture  (cmp_capture),
-      .fail_valid  (fail_valid),
-      .fail        (fail),
-      .fail_ready  (fail_ready),
-      .queue_free  (queue_free),
-      .cmp_resolved(cmp_resolved),
-      .op_failed   (op_failed),
-      .fail_drop   (fail_drop)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .diag          (diag_q),
+      .clear         (cmd.start),
+      .in_valid      (cmp_valid),
+      .in_cmp        (cmp_cmp),
+      .in_fail       (cmp_fail),
+      .in_bits       (cmp_bits),
+      .in_tag        (cmp_tag),
+      .in_capture    (cmp_capture),
+      .fail_valid    (fail_valid),
+      .fail          (fail),
+      .fail_ready    (fail_ready),
+      .queue_free    (queue_free),
+      .cmp_resolved  (cmp_resolved),
+      .op_failed     (op_failed),
+      .op_failed_addr(op_failed_addr),
+      .op_failed_bits(op_failed_bits),
+      .fail_drop     (fail_drop)
+  );
+
+  // FAIL COUNTERS
+  localparam int unsigned CountIndexW = COLLAR_REG_W - 1;
+  localparam int unsigned CountWords = 1 << CountIndexW;
+
+  logic [CountIndexW-1:0] count_rd_offset;
+  logic [31:0] count_rd_data;
+
+  assign count_rd_offset = CountIndexW'(cmd.reg_rd_addr - COLLAR_REG_W'(COUNT_REG_BASE));
+
+  amb_fail_count #(
+      .SHAPE(SHAPE)
+  ) u_fail_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (cmd.start),
+      .in_valid(op_failed),
+      .in_addr (op_failed_addr),
+      .in_bits (op_failed_bits),
+      .rd_index(count_rd_offset),
+      .rd_data (count_rd_data)
   );
 
   // REDUNDANCY ANALYSIS
@@ -355,10 +381,13 @@ module amb_collar
     return n;
   endfunction
 
-  // Result and active repair entries, zero outside their ranges
+  // Result and active repair entries and the count words, zero outside their ranges
   function automatic logic [31:0] entry_word(input logic [COLLAR_REG_W-1:0] addr);
     logic [31:0] word;
     word = '0;
+    if ((int'(addr) >= COUNT_REG_BASE) && (int'(addr) < COUNT_REG_BASE + CountWords)) begin
+      word = count_rd_data;
+    end
     for (int k = 0; k < MAX_SPARE_ROWS; k++) begin
       if (addr == RegResultRow + 8'(k))
         word = {bira_result.row_valid[k], 15'd0, bira_result.row[k]};

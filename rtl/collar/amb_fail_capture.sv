@@ -27,6 +27,8 @@ module amb_fail_capture
     output logic [7:0] queue_free,
     output logic cmp_resolved,  // pulse per compared read operation
     output logic op_failed,  // pulse per failing operation, kept or dropped
+    output logic [MAX_RAW_ADDR_W-1:0] op_failed_addr,
+    output logic [MAX_IO_W-1:0] op_failed_bits,
     output logic fail_drop  // pulse per record dropped at a full queue
 );
 
@@ -155,6 +157,23 @@ module amb_fail_capture
     end
   end
 
+  // Address and failing IOs of the failed operation, for the fail counters
+  logic [RawAddrW-1:0] failed_addr_q;
+  logic [IoW-1:0] failed_bits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_addr_q <= '0;
+      failed_bits_q <= '0;
+    end else if (push_req) begin
+      failed_addr_q <= record.addr;
+      failed_bits_q <= record.fail_bits;
+    end
+  end
+
+  assign op_failed_addr = MAX_RAW_ADDR_W'(failed_addr_q);
+  assign op_failed_bits = MAX_IO_W'(failed_bits_q);
+
   // ASSERTIONS
   // The reset also disables the assertions, which the linter counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
@@ -168,6 +187,7 @@ module amb_fail_capture
       fail_valid && !fail_ready |=> fail_valid && $stable(fail));
   // verilog_format: on
   assert property (@(posedge clk) disable iff (!rst_n) in_cmp |-> in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) op_failed |-> op_failed_bits != '0);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

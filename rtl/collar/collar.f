@@ -7,6 +7,7 @@ amb_transparent.sv
 amb_collar_port.sv
 amb_compare.sv
 amb_fail_capture.sv
+amb_fail_count.sv
 amb_bira_rowcol.sv
 amb_bira.sv
 amb_collar.sv

@@ -1,12 +1,13 @@
-// Collar unit test: March C- through the whole collar on three shapes.
+// Collar unit test: March C- and the fail counters through the whole collar on four shapes.
 module tb_amb_collar;
   import amb_pkg::*;
 
-  localparam int unsigned Harnesses = 3;
+  localparam int unsigned Harnesses = 4;
 
   // Shapes under test
   localparam amb_shape_t ShapeSp = make_shape(256, 32, PORT_SP, 2, 1, 1, 2, 0, BIRA_ESP, 0);
   localparam amb_shape_t ShapeDual = make_shape(128, 24, PORT_1R1W, 4, 2, 2, 1, 0, BIRA_ESP, 0);
+  localparam amb_shape_t ShapeBare = make_shape(512, 16, PORT_SP, 4, 2, 0, 0, 0, BIRA_NONE, 0);
   localparam amb_shape_t ShapeScrambled = with_scramble(
       make_shape(256, 32, PORT_SP, 2, 1, 0, 2, 0, BIRA_ESP, 5), 3, 64'h201, 16'h0001
   );
@@ -51,12 +52,23 @@ module tb_amb_collar;
       .errors(errors[2])
   );
 
+  tb_amb_collar_harness #(
+      .SHAPE    (ShapeBare),
+      .COLLAR_ID(0),
+      .SEED     (24),
+      .NAME     ("collar_sp_lat2_512x16_bare")
+  ) u_bare (
+      .clk   (clk),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
   initial begin
     int unsigned total;
     fork
       wait (&done);
       begin
-        #5_000_000;
+        #20_000_000;
         $display("ERROR timeout");
       end
     join_any

@@ -1,4 +1,4 @@
-// Whole collar of one shape running March C- from testbench descriptors, checked against the algorithm.
+// Whole collar of one shape running March programs from testbench descriptors, checked against the algorithm.
 module tb_amb_collar_harness
   import amb_pkg::*;
 #(
@@ -150,27 +150,36 @@ module tb_amb_collar_harness
     end
   endfunction
 
-  // Every read of March C- whose expected value differs from a stuck cell it covers fails once.
-  // Binary row-fast order steps the row field first, and down is the exact reverse of up.
+  // Every read whose expected value differs from a stuck cell it covers fails once, a hammer read
+  // once for all of its repeats. Binary row-fast order steps the row field first, and down is the
+  // exact reverse of up.
   function automatic void predict(logic raw);
     int unsigned span;
     int unsigned addr;
     logic [MAX_IO_W-1:0] bits;
+    logic [MAX_IO_W-1:0] visible;
+    logic [MAX_IO_W-1:0] stuck_mask[int unsigned];
+    logic [MAX_IO_W-1:0] stuck_value[int unsigned];
     expected.delete();
     span = raw ? RawWords : Words;
+    visible = raw ? {MAX_IO_W{1'b1}} : MAX_IO_W'({DataW{1'b1}});
+    foreach (faults[f]) begin
+      if (!stuck_mask.exists(faults[f].addr)) begin
+        stuck_mask[faults[f].addr]  = '0;
+        stuck_value[faults[f].addr] = '0;
+      end
+      stuck_mask[faults[f].addr][faults[f].bit_index]  = 1'b1;
+      stuck_value[faults[f].addr][faults[f].bit_index] = faults[f].value;
+    end
     for (int e = 0; e < march.size(); e++) begin
       for (int n = 0; n < int'(span); n++) begin
         int unsigned step;
         step = (march[e].order == ORDER_DOWN) ? span - 1 - n : n;
         addr = (step % (span / Mux)) * Mux + step / (span / Mux);
+        if (!stuck_mask.exists(addr)) continue;
         for (int k = 0; k <= int'(march[e].last_op); k++) begin
           if (!(march[e].ops[k].kind inside {OP_READ, OP_HAMMER_READ})) continue;
-          bits = '0;
-          foreach (faults[f]) begin
-            if ((faults[f].addr == addr) && (raw || (faults[f].bit_index < DataW)) &&
-                (faults[f].value != march[e].ops[k].pol))
-              bits[faults[f].bit_index] = 1'b1;
-          end
+          bits = stuck_mask[addr] & (stuck_value[addr] ^ {MAX_IO_W{march[e].ops[k].pol}}) & visible;
           if (bits != '0) begin
             amb_fail_t r;
             r = '0;
@@ -184,6 +193,78 @@ module tb_amb_collar_harness
         end
       end
     end
+  endfunction
+
+  // FAIL COUNTER MODEL
+  // Counts follow the expected records in operation order: per IO, per physical row for the first
+  // eight rows, and past them in the untracked count. Word offsets are the specification's.
+  localparam int unsigned Rows = Words / Mux;
+  localparam int unsigned CountMax = 255;
+  localparam int unsigned UntrackedMax = 65535;
+  localparam int unsigned TableRows = 8;
+  localparam int unsigned CountWindow = 128;
+  localparam int unsigned CountBase = 64;  // collar register of count word 0
+  localparam int unsigned RowWord = 8;
+  localparam int unsigned IoWord = 16;
+
+  int unsigned exp_io_count[MAX_IO_W];
+  int unsigned exp_rows[$];
+  int unsigned exp_row_count[$];
+  logic exp_overflow;
+  int unsigned exp_untracked;
+
+  function automatic int unsigned fail_row(int unsigned addr);
+    int unsigned row;
+    if (addr >= Words) row = Rows + (addr - Words) / Mux;
+    else row = phys_addr(addr) / Mux;
+    return row;
+  endfunction
+
+  function automatic void model_counts();
+    foreach (exp_io_count[i]) exp_io_count[i] = 0;
+    exp_rows.delete();
+    exp_row_count.delete();
+    exp_overflow  = 1'b0;
+    exp_untracked = 0;
+    foreach (expected[n]) begin
+      int unsigned row;
+      int slot;
+      for (int i = 0; i < int'(MAX_IO_W); i++) begin
+        if (expected[n].fail_bits[i] && (exp_io_count[i] < CountMax)) exp_io_count[i]++;
+      end
+      row  = fail_row(int'(expected[n].addr));
+      slot = -1;
+      foreach (exp_rows[k]) if (exp_rows[k] == row) slot = k;
+      if (slot >= 0) begin
+        if (exp_row_count[slot] < CountMax) exp_row_count[slot]++;
+      end else if (exp_rows.size() < TableRows) begin
+        exp_rows.push_back(row);
+        exp_row_count.push_back(1);
+      end else begin
+        exp_overflow = 1'b1;
+        if (exp_untracked < UntrackedMax) exp_untracked++;
+      end
+    end
+  endfunction
+
+  function automatic logic [31:0] count_word(int unsigned r);
+    logic [31:0] word;
+    word = '0;
+    if (r == 0) begin
+      word[3:0] = 4'(exp_rows.size());
+      word[4] = exp_overflow;
+      word[31:16] = 16'(exp_untracked);
+    end else if ((r >= RowWord) && (r < RowWord + TableRows)) begin
+      if (r - RowWord < exp_rows.size()) begin
+        word[16:0]  = 17'(exp_rows[r-RowWord]);
+        word[31:24] = 8'(exp_row_count[r-RowWord]);
+      end
+    end else if ((r >= IoWord) && (r < IoWord + (MAX_IO_W + 3) / 4)) begin
+      for (int b = 0; b < 4; b++) begin
+        if (4 * (r - IoWord) + b < IoW) word[8*b+:8] = 8'(exp_io_count[4*(r-IoWord)+b]);
+      end
+    end
+    return word;
   endfunction
 
   // HUB MODEL
@@ -343,6 +424,162 @@ module tb_amb_collar_harness
     end
   endtask
 
+  // Every count word, and a few past the window, against the model of the expected records
+  task automatic check_counts(string what);
+    logic [31:0] data;
+    logic [31:0] want;
+    int unsigned bad;
+    model_counts();
+    bad = 0;
+    for (int unsigned r = 0; r < CountWindow + 8; r++) begin
+      want = (r < CountWindow) ? count_word(r) : '0;
+      reg_read(COLLAR_REG_W'(CountBase + r), data);
+      if ((data != want) && (bad < 8)) begin
+        error($sformatf("%s: count word %0d reads %h, expected %h", what, r, data, want));
+        bad++;
+      end
+    end
+  endtask
+
+  function automatic amb_elem_t read_element(amb_order_e order, int unsigned reads, logic pol);
+    amb_elem_t e;
+    e = '0;
+    e.order = order;
+    e.amode = AMODE_BINARY;
+    e.bg = BG_SOLID;
+    e.last_op = OP_IDX_W'(reads - 1);
+    for (int k = 0; k < int'(reads); k++) begin
+      e.ops[k].kind = OP_READ;
+      e.ops[k].pol  = pol;
+    end
+    return e;
+  endfunction
+
+  // {w0} then elements of eight r0, alternating up and down
+  task automatic load_read_program(int unsigned elements);
+    march.delete();
+    march.push_back(element(ORDER_EITHER, 1, OP_WRITE, 1'b0, OP_READ, 1'b0));
+    for (int e = 0; e < int'(elements); e++) begin
+      march.push_back(read_element((e % 2 == 0) ? ORDER_UP : ORDER_DOWN, 8, 1'b0));
+    end
+  endtask
+
+  // One IO stuck in every word of the span
+  task automatic stuck_io(int unsigned bit_index, logic value, logic raw);
+    for (int a = 0; a < int'(raw ? RawWords : Words); a++) begin
+      faults.push_back('{addr: a, bit_index: bit_index, value: value});
+    end
+  endtask
+
+  // Every cell of one raw physical row stuck at 1
+  task automatic broken_row(int unsigned row);
+    for (int a = 0; a < int'(RawWords); a++) begin
+      if (fail_row(a) == row) begin
+        for (int i = 0; i < int'(IoW); i++)
+        faults.push_back('{addr: a, bit_index: i, value: 1'b1});
+      end
+    end
+  endtask
+
+  // FAIL COUNTER TESTS
+  task automatic run_count_tests();
+    logic [31:0] data;
+    int unsigned elements;
+
+    // A stuck IO fails every row, so the table fills and the rest count as untracked
+    faults.delete();
+    stuck_io(rnd() % IoW, 1'b1, 1'b1);
+    place_faults();
+    predict(1'b1);
+    run_march(MODE_RAW, 1'b0);
+    check_records("counts stuck IO raw");
+    check_counts("counts stuck IO raw");
+    if (!exp_overflow || (exp_io_count[faults[0].bit_index] != CountMax))
+      error("stuck IO raw: the test missed saturation or overflow");
+
+    // Counts clear at the start, before any read of the next run fails
+    faults.delete();
+    faults.push_back('{addr: rnd() % Words, bit_index: rnd() % DataW, value: 1'b1});
+    place_faults();
+    predict(1'b0);
+    @(negedge clk);
+    cmd.mode  = MODE_REPAIRED;
+    cmd.diag  = 1'b0;
+    cmd.start = 1'b1;
+    @(negedge clk);
+    cmd.start = 1'b0;
+    for (int unsigned r = 0; r < IoWord + (IoW + 3) / 4; r++) begin
+      reg_read(COLLAR_REG_W'(CountBase + r), data);
+      if (data != 0) error($sformatf("count word %0d reads %h after the start", r, data));
+    end
+    credit = 1;
+    next_elem = 0;
+    hub_running = 1'b1;
+    while (!(rsp.done && !rsp.busy)) @(negedge clk);
+    hub_running = 1'b0;
+    cmd.elem_valid = 1'b0;
+    idle(8);
+    cmd.mode = MODE_FUNC;
+    idle(4);
+    check_records("counts cleared");
+    check_counts("counts cleared");
+
+    // Repaired mode counts data IOs only, and a stuck spare IO stays invisible
+    faults.delete();
+    if (SpareCols > 0) stuck_io(DataW + rnd() % SpareCols, 1'b1, 1'b0);
+    stuck_io(rnd() % DataW, 1'b0, 1'b0);
+    place_faults();
+    predict(1'b0);
+    run_march(MODE_REPAIRED, 1'b0);
+    check_records("counts stuck IO repaired");
+    check_counts("counts stuck IO repaired");
+
+    // A broken row saturates its count and every IO count
+    elements = CountMax / (8 * Mux) + 1;
+    faults.delete();
+    broken_row(rnd() % Rows);
+    place_faults();
+    load_read_program(elements);
+    predict(1'b1);
+    run_march(MODE_RAW, 1'b0);
+    check_records("counts broken row");
+    check_counts("counts broken row");
+    if ((exp_row_count[0] != CountMax) || (exp_rows.size() != 1))
+      error("broken row: the test missed row saturation");
+
+    // Scattered cells in main and spare rows, raw then repaired
+    load_march_cm();
+    faults.delete();
+    for (int f = 0; f < 12; f++) begin
+      faults.push_back('{addr: rnd() % RawWords, bit_index: rnd() % IoW, value: 1'(rnd())});
+    end
+    if (SpareRows > 0) broken_row(Rows + SpareRows - 1);
+    place_faults();
+    predict(1'b1);
+    run_march(MODE_RAW, 1'b0);
+    check_records("counts scattered raw");
+    check_counts("counts scattered raw");
+    predict(1'b0);
+    run_march(MODE_REPAIRED, 1'b0);
+    check_records("counts scattered repaired");
+    check_counts("counts scattered repaired");
+
+    // Untracked count saturation, where the shape has reads enough for it
+    elements = (UntrackedMax + 1 + 8 * (Words - TableRows * Mux) - 1) / (8 * (Words - TableRows * Mux));
+    if (elements < 32) begin
+      faults.delete();
+      stuck_io(rnd() % DataW, 1'b1, 1'b0);
+      place_faults();
+      load_read_program(elements);
+      predict(1'b0);
+      run_march(MODE_REPAIRED, 1'b0);
+      check_records("counts untracked saturation");
+      check_counts("counts untracked saturation");
+      if (exp_untracked != UntrackedMax) error("untracked saturation missed");
+    end
+    load_march_cm();
+  endtask
+
   // SEQUENCE
   initial begin
     logic [31:0] data;
@@ -388,6 +625,7 @@ module tb_amb_collar_harness
     predict(1'b1);
     run_march(MODE_RAW, 1'b0);
     check_records("fault-free raw");
+    check_counts("fault-free raw");
     check_window(10 * RawWords, 0, "fault-free raw");
     check_cleared(1'b1);
 
@@ -400,6 +638,7 @@ module tb_amb_collar_harness
     predict(1'b1);
     run_march(MODE_RAW, 1'b0);
     check_records("stuck cells raw");
+    check_counts("stuck cells raw");
     check_window(10 * RawWords, expected.size(), "stuck cells raw");
 
     // Repaired mode: a stuck spare IO is not seen, a stuck data bit is
@@ -410,6 +649,7 @@ module tb_amb_collar_harness
     predict(1'b0);
     run_march(MODE_REPAIRED, 1'b0);
     check_records("repaired");
+    check_counts("repaired");
     check_window(10 * Words, expected.size(), "repaired");
     if (ready_in_test != 0) error("functional ready high in a test mode");
 
@@ -424,6 +664,7 @@ module tb_amb_collar_harness
     ready_random = 1'b1;
     run_march(MODE_RAW, 1'b1);
     check_records("diagnostic");
+    check_counts("diagnostic");
     if (drops != 0) error("records dropped in diagnostic mode");
     $display("%s: diagnostic run stalled %0d cycles, %0d reruns", NAME, stalled_cycles, reruns);
     if (stalled_cycles == 0) error("diagnostic run never stalled on the full queue");
@@ -455,6 +696,7 @@ module tb_amb_collar_harness
     ready_random = 1'b1;
     run_march(MODE_RAW, 1'b1);
     check_records("hammer");
+    check_counts("hammer");
     // A rerun replays accesses, which the operation count includes
     check_window((reruns == 0) ? 7 * RawWords : 0, expected.size(), "hammer");
     $display("%s: hammer run %0d reruns", NAME, reruns);
@@ -496,6 +738,7 @@ module tb_amb_collar_harness
     if (data != expected.size() - QueueDepth) error($sformatf("DROP_COUNT %0d", data));
     reg_read(6'd1, data);
     if (data != expected.size()) error($sformatf("FAIL_COUNT %0d with drops", data));
+    check_counts("production drop");
     fail_ready = 1'b1;
     idle(QueueDepth + 4);
     expected = expected[0:QueueDepth-1];
@@ -530,6 +773,8 @@ module tb_amb_collar_harness
     check_records("after a reset");
     check_window(10 * RawWords, 0, "after a reset");
     check_cleared(1'b1);
+
+    run_count_tests();
 
     // Functional traffic after the tests: contents left by March C-
     u_main.clear_faults();

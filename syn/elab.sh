@@ -11,11 +11,21 @@ mkdir -p "$log_dir"
 # Assertions are checked in simulation, because read_slang takes only single-expression properties.
 # read_slang turns an inferred latch into a loop through a multiplexer, so the loop checks find it.
 # A variable that nothing assigns reads as x here, and lint reports it instead.
+# The layout build (5) is the wrapper with the platform macros, whose models stand in for them.
 status=0
 for build in $BUILDS; do
   log="$log_dir/yosys_$build.log"
-  script="read_slang --ignore-assertions --top amb_top -G BUILD=$build -F rtl/amb.f
-hierarchy -check -top amb_top
+  top=amb_top
+  files="-F rtl/amb.f"
+  macros=""
+  if [ "$build" = 5 ]; then
+    top=amb_pnr_top
+    files="$files -F rtl/pnr/pnr.f"
+    macros="read_verilog -sv -lib $(sed 's|^|dv/mem/|' dv/mem/macros.f | grep fake | tr '\n' ' ')"
+  fi
+  script="$macros
+read_slang --ignore-assertions --top $top -G BUILD=$build $files
+hierarchy -check -top $top
 proc
 flatten
 opt_clean

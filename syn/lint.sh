@@ -8,11 +8,19 @@ BUILD_DIR="${BUILD_DIR:-build}"
 log_dir="$BUILD_DIR/lint"
 mkdir -p "$log_dir"
 
+# The layout build (5) is the wrapper with the platform macros, whose models stand in for them.
 status=0
 for build in $BUILDS; do
+  top=amb_top
+  files=(-F rtl/amb.f)
+  if [ "$build" = 5 ]; then
+    top=amb_pnr_top
+    files+=(-F rtl/pnr/pnr.f -F dv/mem/macros.f)
+  fi
+
   log="$log_dir/verilator_$build.log"
-  if verilator --lint-only -Wall --top-module amb_top -GBUILD="$build" \
-    syn/lint_waivers.vlt -F rtl/amb.f >"$log" 2>&1; then
+  if verilator --lint-only -Wall --top-module "$top" -GBUILD="$build" \
+    syn/lint_waivers.vlt "${files[@]}" >"$log" 2>&1; then
     echo "PASS lint verilator build $build"
   else
     echo "FAIL lint verilator build $build (log: $log)"
@@ -21,7 +29,7 @@ for build in $BUILDS; do
   fi
 
   log="$log_dir/slang_$build.log"
-  if slang --top amb_top -G BUILD="$build" -Wunassigned-variable -F rtl/amb.f >"$log" 2>&1 &&
+  if slang --top "$top" -G BUILD="$build" -Wunassigned-variable "${files[@]}" >"$log" 2>&1 &&
     grep -q 'Build succeeded: 0 errors, 0 warnings' "$log"; then
     echo "PASS lint slang build $build"
   else

@@ -58,10 +58,6 @@ module tb_top
   // DESIGN
   amb_func_req_t [N-1:0] func_req;
   amb_func_rsp_t [N-1:0] func_rsp;
-  amb_mem_req_t [N-1:0] mem_req;
-  amb_mem_rsp_t [N-1:0] mem_rsp;
-  amb_mem_req_t [N-1:0] spare_req;
-  amb_mem_rsp_t [N-1:0] spare_rsp;
   logic fuse_req_valid;
   logic fuse_req_ready;
   logic fuse_req_write;
@@ -75,70 +71,113 @@ module tb_top
     assign tif.func_rsp[i] = func_rsp[i];
   end
 
-  amb_top #(
-      .BUILD(BUILD)
-  ) dut (
-      .clk(tif.clk),
-      .rst_n(tif.rst_n),
-      .tck(tif.tck),
-      .trst_n(tif.trst_n),
-      .tms(tif.tms),
-      .tdi(tif.tdi),
-      .tdo(tif.tdo),
-      .tdo_en(tif.tdo_en),
-      .psel(tif.psel),
-      .penable(tif.penable),
-      .pwrite(tif.pwrite),
-      .paddr(tif.paddr),
-      .pwdata(tif.pwdata),
-      .pstrb(tif.pstrb),
-      .pprot(tif.pprot),
-      .prdata(tif.prdata),
-      .pready(tif.pready),
-      .pslverr(tif.pslverr),
-      .irq(tif.irq),
-      .fuse_req_valid(fuse_req_valid),
-      .fuse_req_ready(fuse_req_ready),
-      .fuse_req_write(fuse_req_write),
-      .fuse_req_addr(fuse_req_addr),
-      .fuse_req_wdata(fuse_req_wdata),
-      .fuse_rsp_valid(fuse_rsp_valid),
-      .fuse_rsp_rdata(fuse_rsp_rdata),
-      .keyon_req(tif.keyon_req),
-      .keyon_done(tif.keyon_done),
-      .keyon_pass(tif.keyon_pass),
-      .func_req(func_req),
-      .func_rsp(func_rsp),
-      .mem_req(mem_req),
-      .mem_rsp(mem_rsp),
-      .spare_req(spare_req),
-      .spare_rsp(spare_rsp)
-  );
-
-  // MEMORY MODELS
-  for (genvar i = 0; i < N; i++) begin : g_mem
-    amb_sram_model #(
-        .SHAPE (CFG.shape[i]),
-        .SPARE (0),
-        .COLLAR(i)
-    ) main (
+  // The layout build runs the wrapper with the platform macros and their models in place of
+  // the SRAM models. The wrapper takes no parameters, so its netlist drops in for the RTL.
+  if (BUILD == BUILD_LAYOUT) begin : g_layout
+    amb_pnr_top dut (
         .clk(tif.clk),
-        .req(mem_req[i]),
-        .rsp(mem_rsp[i])
+        .rst_n(tif.rst_n),
+        .tck(tif.tck),
+        .trst_n(tif.trst_n),
+        .tms(tif.tms),
+        .tdi(tif.tdi),
+        .tdo(tif.tdo),
+        .tdo_en(tif.tdo_en),
+        .psel(tif.psel),
+        .penable(tif.penable),
+        .pwrite(tif.pwrite),
+        .paddr(tif.paddr),
+        .pwdata(tif.pwdata),
+        .pstrb(tif.pstrb),
+        .pprot(tif.pprot),
+        .prdata(tif.prdata),
+        .pready(tif.pready),
+        .pslverr(tif.pslverr),
+        .irq(tif.irq),
+        .fuse_req_valid(fuse_req_valid),
+        .fuse_req_ready(fuse_req_ready),
+        .fuse_req_write(fuse_req_write),
+        .fuse_req_addr(fuse_req_addr),
+        .fuse_req_wdata(fuse_req_wdata),
+        .fuse_rsp_valid(fuse_rsp_valid),
+        .fuse_rsp_rdata(fuse_rsp_rdata),
+        .keyon_req(tif.keyon_req),
+        .keyon_done(tif.keyon_done),
+        .keyon_pass(tif.keyon_pass),
+        .func_req(func_req),
+        .func_rsp(func_rsp)
+    );
+  end else begin : g_plain
+    amb_mem_req_t [N-1:0] mem_req;
+    amb_mem_rsp_t [N-1:0] mem_rsp;
+    amb_mem_req_t [N-1:0] spare_req;
+    amb_mem_rsp_t [N-1:0] spare_rsp;
+
+    amb_top #(
+        .BUILD(BUILD)
+    ) dut (
+        .clk(tif.clk),
+        .rst_n(tif.rst_n),
+        .tck(tif.tck),
+        .trst_n(tif.trst_n),
+        .tms(tif.tms),
+        .tdi(tif.tdi),
+        .tdo(tif.tdo),
+        .tdo_en(tif.tdo_en),
+        .psel(tif.psel),
+        .penable(tif.penable),
+        .pwrite(tif.pwrite),
+        .paddr(tif.paddr),
+        .pwdata(tif.pwdata),
+        .pstrb(tif.pstrb),
+        .pprot(tif.pprot),
+        .prdata(tif.prdata),
+        .pready(tif.pready),
+        .pslverr(tif.pslverr),
+        .irq(tif.irq),
+        .fuse_req_valid(fuse_req_valid),
+        .fuse_req_ready(fuse_req_ready),
+        .fuse_req_write(fuse_req_write),
+        .fuse_req_addr(fuse_req_addr),
+        .fuse_req_wdata(fuse_req_wdata),
+        .fuse_rsp_valid(fuse_rsp_valid),
+        .fuse_rsp_rdata(fuse_rsp_rdata),
+        .keyon_req(tif.keyon_req),
+        .keyon_done(tif.keyon_done),
+        .keyon_pass(tif.keyon_pass),
+        .func_req(func_req),
+        .func_rsp(func_rsp),
+        .mem_req(mem_req),
+        .mem_rsp(mem_rsp),
+        .spare_req(spare_req),
+        .spare_rsp(spare_rsp)
     );
 
-    if (CFG.shape[i].spare_rows != 0) begin : g_spare
+    // MEMORY MODELS
+    for (genvar i = 0; i < N; i++) begin : g_mem
       amb_sram_model #(
           .SHAPE (CFG.shape[i]),
-          .SPARE (1),
+          .SPARE (0),
           .COLLAR(i)
-      ) spare (
+      ) main (
           .clk(tif.clk),
-          .req(spare_req[i]),
-          .rsp(spare_rsp[i])
+          .req(mem_req[i]),
+          .rsp(mem_rsp[i])
       );
-    end else begin : g_no_spare
-      assign spare_rsp[i] = '0;
+
+      if (CFG.shape[i].spare_rows != 0) begin : g_spare
+        amb_sram_model #(
+            .SHAPE (CFG.shape[i]),
+            .SPARE (1),
+            .COLLAR(i)
+        ) spare (
+            .clk(tif.clk),
+            .req(spare_req[i]),
+            .rsp(spare_rsp[i])
+        );
+      end else begin : g_no_spare
+        assign spare_rsp[i] = '0;
+      end
     end
   end
 
@@ -162,7 +201,8 @@ module tb_top
       case (op.op)
         FUSE_OP_BLANK: fuse.blank();
         FUSE_OP_BURN: fuse.burn(op.addr, op.value);
-        FUSE_OP_READ_ALL: for (int w = 0; w < FUSE_WORDS; w++) amb_fuse_backdoor::image[w] = fuse.peek(w);
+        FUSE_OP_READ_ALL:
+        for (int w = 0; w < FUSE_WORDS; w++) amb_fuse_backdoor::image[w] = fuse.peek(w);
         FUSE_OP_READ_LATENCY: fuse.read_latency = op.value;
         default: fuse.stall_percent = op.value;
       endcase
@@ -171,7 +211,7 @@ module tb_top
       amb_fuse_txn_t txn;
       txn.cycle = tif.cycle;
       txn.write = fuse_req_write;
-      txn.addr = fuse_req_addr;
+      txn.addr  = fuse_req_addr;
       txn.wdata = fuse_req_wdata;
       amb_fuse_backdoor::log.push_back(txn);
     end

@@ -130,6 +130,7 @@ module amb_collar_port
   logic [IoW-1:0] wr_data_in;
   logic [IoW-1:0] wr_mask_in;
   logic [IoW-1:0] be_mask;
+  logic [BeW-1:0] func_be;
 
   logic rd_spare;
   logic wr_spare;
@@ -203,7 +204,7 @@ module amb_collar_port
       .wr_want      (wr_want),
       .wr_addr      (func_req.wr_addr[AddrW-1:0]),
       .wr_data      (func_req.wr_data[DataW-1:0]),
-      .wr_be        (func_req.wr_be[BeW-1:0]),
+      .wr_be        (func_be),
       .wr_accept    (func_wr_go),
       .steal        (steal),
       .rd_order_hold(rd_order_hold),
@@ -251,9 +252,12 @@ module amb_collar_port
   // registers, so the functional request passes one mux level on each side.
   assign sel_test = test_q.valid;
 
+  // A macro without write mask takes every functional write as a whole word.
+  assign func_be = SHAPE.whole_word ? '1 : func_req.wr_be[BeW-1:0];
+
   for (genvar i = 0; i < IoW; i++) begin : g_be
     if (i < DataW) begin : g_data
-      assign be_mask[i] = func_req.wr_be[i/8];
+      assign be_mask[i] = func_be[i/8];
     end else begin : g_spare
       assign be_mask[i] = 1'b0;
     end

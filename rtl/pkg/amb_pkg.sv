@@ -78,6 +78,7 @@ package amb_pkg;
     logic [MAX_ROW_W-1:0][3:0] row_perm;
     logic [MAX_ROW_W-1:0] row_invert;
     logic [GROUP_ID_W-1:0] group;        // default group
+    logic whole_word;                    // macro without write mask, every write is a whole word
   } amb_shape_t;
 
   typedef struct packed {
@@ -144,7 +145,15 @@ package amb_pkg;
     for (int i = 0; i < MAX_ROW_W; i++) s.row_perm[i] = 4'(i);
     s.row_invert = '0;
     s.group = GROUP_ID_W'(group);
+    s.whole_word = 1'b0;
     return s;
+  endfunction
+
+  function automatic amb_shape_t with_whole_word(input amb_shape_t s);
+    amb_shape_t r;
+    r = s;
+    r.whole_word = 1'b1;
+    return r;
   endfunction
 
   function automatic amb_shape_t with_scramble(input amb_shape_t s, input int unsigned bits,
@@ -180,6 +189,7 @@ package amb_pkg;
   localparam int unsigned BUILD_MAX = 2;
   localparam int unsigned BUILD_SPARE = 3;
   localparam int unsigned BUILD_WIDE = 4;  // 64 collars
+  localparam int unsigned BUILD_LAYOUT = 5;  // collars on the ASAP7 platform macros
 
   // A whole configuration is over 8,192 bits, so its clear trips the replication check.
   /* verilator lint_off WIDTHCONCAT */
@@ -279,8 +289,24 @@ package amb_pkg;
     return c;
   endfunction
 
+  // Layout build: each shape matches platform macros (see amb_pnr_macros). Collar 0 is a
+  // fakeram7_256x34 with spare rows in a fakeram_32x46, collar 1 a fakeregfile_64x64 and collar 2
+  // a fakeram_512x8 with a registered read. The fakeram macros have no write mask.
+  function automatic amb_cfg_t cfg_layout();
+    amb_cfg_t c;
+    c = cfg_base(3);
+    c.num_slots = 4'd1;
+    c.num_groups = 4'd1;
+    c.shape[0] = with_whole_word(make_shape(256, 32, PORT_SP, 4, 1, 2, 2, 0, BIRA_ESP, 0));
+    c.shape[1] = make_shape(64, 64, PORT_1R1W, 1, 1, 0, 0, 8, BIRA_WORD, 0);
+    c.shape[2] = with_whole_word(make_shape(512, 8, PORT_SP, 4, 2, 0, 0, 8, BIRA_WORD, 0));
+    c.toggle_budget = 16'd128;
+    return c;
+  endfunction
+
   function automatic amb_cfg_t amb_build(input int unsigned build);
     case (build)
+      BUILD_LAYOUT: return cfg_layout();
       BUILD_MIN: return cfg_min();
       BUILD_MAX: return cfg_max();
       BUILD_SPARE: return cfg_spare();

@@ -1,4 +1,6 @@
-current_design amb_top
+# One file for every top: amb_top (make synth), the layout build's amb_pnr_top and its units
+# amb_pnr_hub and amb_pnr_collar (make pnr). A unit without the TAP has no tck.
+set has_tap [expr {[llength [get_ports -quiet tck]] > 0}]
 
 # CLOCKS
 # The flow reads the core period from the clk_period line for its mapping step.
@@ -6,10 +8,12 @@ set clk_period 2222
 set tck_period 20000
 
 create_clock -name clk -period $clk_period [get_ports clk]
-create_clock -name tck -period $tck_period [get_ports tck]
+if {$has_tap} {
+  create_clock -name tck -period $tck_period [get_ports tck]
 
-# Every crossing between the two goes through a synchronizer or a four-phase handshake.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+  # Every crossing between the two goes through a synchronizer or a four-phase handshake.
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+}
 
 # PORT DELAYS
 # Delays outside the block, as a share of the period of the clock that launches or captures
@@ -18,7 +22,12 @@ set input_min 0.05
 set output_max 0.30
 set output_min 0.00
 
-set tap_inputs {tms tdi trst_n}
+set tap_inputs {}
+set tap_outputs {}
+if {$has_tap} {
+  set tap_inputs {tms tdi trst_n}
+  set tap_outputs {tdo tdo_en}
+}
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {[lsearch -exact $tap_inputs [get_name $port]] < 0} {
@@ -27,7 +36,7 @@ foreach port [all_inputs -no_clocks] {
 }
 set core_outputs {}
 foreach port [all_outputs] {
-  if {[lsearch -exact {tdo tdo_en} [get_name $port]] < 0} {
+  if {[lsearch -exact $tap_outputs [get_name $port]] < 0} {
     lappend core_outputs $port
   }
 }
@@ -37,20 +46,27 @@ set_input_delay -min [expr {$clk_period * $input_min}] -clock clk $core_inputs
 set_output_delay -max [expr {$clk_period * $output_max}] -clock clk $core_outputs
 set_output_delay -min [expr {$clk_period * $output_min}] -clock clk $core_outputs
 
-set_input_delay -max [expr {$tck_period * $input_max}] -clock tck [get_ports $tap_inputs]
-set_input_delay -min [expr {$tck_period * $input_min}] -clock tck [get_ports $tap_inputs]
-set_output_delay -max [expr {$tck_period * $output_max}] -clock tck [get_ports {tdo tdo_en}]
-set_output_delay -min [expr {$tck_period * $output_min}] -clock tck [get_ports {tdo tdo_en}]
+if {$has_tap} {
+  set_input_delay -max [expr {$tck_period * $input_max}] -clock tck [get_ports $tap_inputs]
+  set_input_delay -min [expr {$tck_period * $input_min}] -clock tck [get_ports $tap_inputs]
+  set_output_delay -max [expr {$tck_period * $output_max}] -clock tck [get_ports $tap_outputs]
+  set_output_delay -min [expr {$tck_period * $output_min}] -clock tck [get_ports $tap_outputs]
+}
 
 # EXCEPTIONS
 # Every TCK flop resets straight from trst_n. TMS is held high around the release, so on the first
 # TCK edge the controller stays in Test-Logic-Reset and no flop but a synchronizer stage can leave
 # its reset value. Recovery to that edge therefore does not matter.
-set_false_path -from [get_ports trst_n]
+if {$has_tap} {
+  set_false_path -from [get_ports trst_n]
+}
 
 # rst_n reaches only the reset synchronizers, whose later stages load their own reset value on the
-# release edge, so only the first stage can go metastable and the chain resolves it.
-set_false_path -from [get_ports rst_n]
+# release edge, so only the first stage can go metastable and the chain resolves it. A collar unit
+# has no synchronizer: its rst_n is the hub's synchronized core reset and is timed like any input.
+if {[llength [get_pins -hierarchical -quiet *u_rst_sync.stage*/D]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # The first flop of each data synchronizer samples an asynchronous signal by design. It is the one
 # whose start points all lie outside its own chain, because the stage names depend on the width.
@@ -68,7 +84,8 @@ foreach pin [get_pins -hierarchical *_sync.stage*/D] {
     lappend sync_first $pin
   }
 }
-if {[llength $sync_first] == 0} {
+if {[llength $sync_first] > 0} {
+  set_false_path -to $sync_first
+} elseif {$has_tap} {
   error "no synchronizer first flops found"
 }
-set_false_path -to $sync_first

@@ -1,0 +1,85 @@
+// Hub of the layout build, laid out as a unit of its own.
+module amb_pnr_hub
+  import amb_pkg::*;
+#(
+    localparam amb_cfg_t CFG = amb_build(BUILD_LAYOUT),
+    localparam int unsigned N = int'(CFG.num_collars)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    output logic                        core_rst_n,
+    input  logic                        tck,
+    input  logic                        trst_n,
+    input  logic                        tms,
+    input  logic                        tdi,
+    output logic                        tdo,
+    output logic                        tdo_en,
+    input  logic                        psel,
+    input  logic                        penable,
+    input  logic                        pwrite,
+    input  logic      [ APB_ADDR_W-1:0] paddr,
+    input  logic      [           31:0] pwdata,
+    input  logic      [            3:0] pstrb,
+    input  logic      [            2:0] pprot,
+    output logic      [           31:0] prdata,
+    output logic                        pready,
+    output logic                        pslverr,
+    output logic                        irq,
+    output logic                        fuse_req_valid,
+    input  logic                        fuse_req_ready,
+    output logic                        fuse_req_write,
+    output logic      [FUSE_ADDR_W-1:0] fuse_req_addr,
+    output logic      [           31:0] fuse_req_wdata,
+    input  logic                        fuse_rsp_valid,
+    input  logic      [           31:0] fuse_rsp_rdata,
+    input  logic                        keyon_req,
+    output logic                        keyon_done,
+    output logic                        keyon_pass,
+    output amb_cmd_t  [          N-1:0] cmd,
+    input  amb_rsp_t  [          N-1:0] rsp,
+    input  logic      [          N-1:0] fail_valid,
+    output logic      [          N-1:0] fail_ready,
+    input  amb_fail_t [          N-1:0] fail
+);
+
+  amb_hub #(
+      .CFG(CFG)
+  ) u_hub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .core_rst_n    (core_rst_n),
+      .tck           (tck),
+      .trst_n        (trst_n),
+      .tms           (tms),
+      .tdi           (tdi),
+      .tdo           (tdo),
+      .tdo_en        (tdo_en),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq),
+      .fuse_req_valid(fuse_req_valid),
+      .fuse_req_ready(fuse_req_ready),
+      .fuse_req_write(fuse_req_write),
+      .fuse_req_addr (fuse_req_addr),
+      .fuse_req_wdata(fuse_req_wdata),
+      .fuse_rsp_valid(fuse_rsp_valid),
+      .fuse_rsp_rdata(fuse_rsp_rdata),
+      .keyon_req     (keyon_req),
+      .keyon_done    (keyon_done),
+      .keyon_pass    (keyon_pass),
+      .cmd           (cmd),
+      .rsp           (rsp),
+      .fail_valid    (fail_valid),
+      .fail_ready    (fail_ready),
+      .fail          (fail)
+  );
+
+endmodule

@@ -4,7 +4,7 @@ BUILD ?= 0
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint test elab mutants formal coverage synth pnr clean
+.PHONY: all lint test elab mutants formal coverage synth pnr gates clean
 
 all: lint test elab
 
@@ -29,9 +29,13 @@ formal:
 coverage:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/coverage/run.sh
 
-# Not set up yet: this target fails rather than pass without running anything.
+# Layout build, unit by unit (PNR_UNITS, default collar0 collar1 collar2 hub)
 pnr:
-	@echo "make $@: not set up in this release (see dv/known_issues.txt)"; exit 1
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) syn/pnr.sh
+
+# Layout build netlist: one top-level test in Verilator and the reset from X in Icarus
+gates:
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) syn/gates.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -116,13 +116,34 @@ A build is one configuration: number of collars, sequencer slots (up to 8), grou
 stages (1 to 4), failure FIFO depth and the reset toggle budget, plus one shape per collar. A shape
 gives ``depth`` (64 to 65,536 words), ``W`` (8 to 144), port kind, ``mux`` (1, 2, 4 or 8), read
 latency (1 or 2), ``R`` (0 to 4, with ``R x mux`` at most 32), ``C`` (0 to 4), spare words (0 or 8),
-the redundancy scheme, a row scramble and the default group. Every build's values are readable in
-BUILD_INFO and the SHAPE registers, so a test never needs the RTL to know the shape it runs on.
+the redundancy scheme, a row scramble, the default group and the whole-word flag. Every build's
+values are readable in BUILD_INFO and the SHAPE registers, so a test never needs the RTL to know the
+shape it runs on. The whole-word flag is not in SHAPE1, and a test takes it from the build table.
+
+The whole-word flag marks a collar whose SP macros have no write mask. Such a collar writes every
+bit of the macro word on every write (see `Functional port`_ and `Macro ports`_).
 
 The shipped builds are: 0 default (16 collars), 1 minimum (one 64x8 collar, no spares), 2 maximum
 shape (one 65,536x144 collar, four spare rows and columns, two link stages), 3 spare sweep (8
-collars) and 4 wide (64 collars). All builds have 4 slots except builds 1 and 2 (one slot), a
-64-entry FIFO and IDCODE 0x1A3B_1001.
+collars), 4 wide (64 collars) and 5 layout (3 collars on the ASAP7 platform macros). All builds
+have 4 slots except builds 1, 2 and 5 (one slot), a 64-entry FIFO and IDCODE 0x1A3B_1001.
+
+Layout build (5), one group, toggle budget 128:
+
+======  =============  ======  ===  =======  ============  =====  ==========  ===============================
+Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Whole word  Macros
+======  =============  ======  ===  =======  ============  =====  ==========  ===============================
+0       256 x 32       SP      4    1        2 / 2 / 0     ESP    yes         fakeram7_256x34, fakeram_32x46
+1       64 x 64        1R1W    1    1        0 / 0 / 8     WORD   no          fakeregfile_64x64
+2       512 x 8        SP      4    2        0 / 0 / 8     WORD   yes         fakeram_512x8
+======  =============  ======  ===  =======  ============  =====  ==========  ===============================
+
+In the layout build the top module is ``amb_pnr_top``, which has the ports of ``amb_top`` without
+``mem_req``, ``mem_rsp``, ``spare_req`` and ``spare_rsp`` and places the macros at each collar's
+macro ports. A spare column is the top bits of a wider macro (collar 0 uses 32 of the 34 bits of
+its main macro as data and 2 as spare IOs), and the spare rows are a small macro of its own (the
+low 34 bits of the first ``R x mux`` words of a 32x46 macro). Collar 2 registers the macro's read
+data once more for read latency 2.
 
 Default build:
 
@@ -202,7 +223,9 @@ A request is accepted in a cycle in which its valid and the matching ready are b
 functional logic holds valid and the payload stable until the request is accepted. A read accepted
 in cycle ``t`` returns ``rd_data`` with ``rd_valid`` high in cycle ``t + read_lat`` exactly. Reads
 return in acceptance order. A write accepted in cycle ``t`` updates the bytes whose enables are set,
-and a write with no byte enable set is accepted and changes nothing.
+and a write with no byte enable set is accepted and changes nothing. A collar with the whole-word
+flag ignores ``wr_be``: every write it accepts updates all ``W`` data bits, also in the held word of
+an online test.
 
 * SP collars have one ready (``rd_ready`` equals ``wr_ready``). The functional logic never raises
   ``rd_valid`` and ``wr_valid`` together on an SP collar. The collar asserts on it, and the outcome
@@ -246,6 +269,12 @@ Write masks:
   are not written while no spare column is in use.
 * Raw-mode test writes set all ``W + C`` mask bits.
 * Repaired-mode test writes set the ``W`` data bits and leave the spare IOs unwritten.
+
+A macro of a whole-word collar has no write mask, so ``wr_mask`` is not used there and every write
+stores all ``W + C`` bits of ``wr_data``. The IOs outside the data path (unused spare IOs and the
+IOs that a spare column replaces) then take undefined values on every functional, online and
+repaired-mode write. Nothing reads them outside raw mode, and a raw-mode test writes every IO before
+it reads it.
 
 APB slave
 ---------

@@ -12,7 +12,11 @@ Testbench
 ---------
 
 The top-level testbench (``dv/tb/tb_top.sv``) instantiates ``amb_top`` for one build, one SRAM model
-per main and spare-row macro, and the fuse model. Everything else is in classes:
+per main and spare-row macro, and the fuse model. For the layout build (5) it instantiates
+``amb_pnr_top`` instead, whose platform macros resolve to our models of them in ``dv/mem`` (one
+module per macro, with the macro's pin names). Those models keep their cells in the same fault
+arrays as the SRAM models and register them by collar, found from the instance path, so tests
+inject faults and check contents the same way on every build. Everything else is in classes:
 
 * ``amb_apb_driver`` runs APB4 transfers with random idle gaps and follows ``pready``.
 * ``amb_tap_driver`` steps TMS and TDI on TCK, scans IR and DR, and runs the register access
@@ -281,6 +285,25 @@ proof states its depth, and an undecided proof counts as a failure.
 
 Results and depths are in the README's measured results.
 
+Layout build and gate level
+---------------------------
+
+``make test`` runs ``march_faults`` (March C- in raw mode with stuck-at, transition and coupling
+faults on every collar, checked against the model) on the layout build at RTL. ``make gates``
+synthesizes ``amb_pnr_top`` with the flow and runs two checks on the netlist outside CI:
+
+* The same ``march_faults`` test in Verilator, with the platform's ASAP7 cell models read as they
+  are and the testbench unchanged (the netlist takes the place of the RTL).
+* The reset from X in Icarus (``dv/gates/tb_reset_x.sv``): every flop and macro starts at X, both
+  resets are held low and released, and from two cycles into the reset to 400 cycles after it the
+  bench checks on every clock edge that ``tdo_en``, ``pready``, ``pslverr``, ``irq``,
+  ``fuse_req_valid``, ``keyon_done``, ``keyon_pass`` and each collar's ``rd_ready``, ``wr_ready`` and
+  ``rd_valid`` are known. The macro models count unknown read and write enables over the same
+  window, and the run fails unless every macro of the netlist reports and none saw one.
+
+The testbench's functional driver and the online tests model byte enables, so they do not yet
+cover a whole-word collar, and only ``march_faults`` is listed for the layout build.
+
 Not run yet
 -----------
 
@@ -290,5 +313,5 @@ Not run yet
   16-entry queue, but not by simulating the RTL on every depth.
 * The scheduler's and the collar engine's own timing figures for the key-on length are nominal in
   the model, within the 2% tolerance.
-* Coverage and cover points, the gate-level run from X, and ``make pnr``.
+* Coverage and cover points.
 * The top-level repair and online tests run on the default build only.

@@ -112,9 +112,27 @@ module amb_macro_cells #(
   end
 `else
   // PLAIN ARRAY
+  // The gate-level run from X passes +X_CHECK_FROM=<ps>, after which every clock edge must see
+  // known enables. The count goes out at the end of the run.
   logic [BITS-1:0] cells[WORDS];
+  longint x_from;
+  longint samples;
+  longint unknown;
+
+  initial begin
+    if (!$value$plusargs("X_CHECK_FROM=%d", x_from)) x_from = -1;
+    samples = 0;
+    unknown = 0;
+  end
 
   always @(posedge clk) begin
+    if (x_from >= 0 && $time >= x_from) begin
+      samples <= samples + 1;
+      if ($isunknown({rd_en, wr_en})) begin
+        unknown <= unknown + 1;
+        if (unknown < 4) $display("X-ENABLE %m at %0t: read %b write %b", $time, rd_en, wr_en);
+      end
+    end
     if (!TWO_PORT && rd_en === 1'b1 && wr_en === 1'b1)
       $error("%m: read and write in one cycle on a single-port macro");
     if (rd_en === 1'b1) read_data_q <= cells[rd_addr];
@@ -122,6 +140,10 @@ module amb_macro_cells #(
       for (int i = 0; i < BITS; i++) if (wr_mask[i]) cells[wr_addr][i] <= wr_data[i];
     end
     read_q <= rd_en === 1'b1;
+  end
+
+  final begin
+    if (x_from >= 0) $display("MACRO-ENABLES %m %0d samples %0d unknown", samples, unknown);
   end
 `endif
 

@@ -295,8 +295,8 @@ synthesizes ``amb_pnr_top`` with the flow and runs two checks on the netlist out
 * The same ``march_faults`` test in Verilator, with the platform's ASAP7 cell models read as they
   are and the testbench unchanged (the netlist takes the place of the RTL).
 * The reset from X in Icarus (``dv/gates/tb_reset_x.sv``): every flop and macro starts at X, both
-  resets are held low and released, and from two cycles into the reset to 400 cycles after it the
-  bench checks on every clock edge that ``tdo_en``, ``pready``, ``pslverr``, ``irq``,
+  resets fall at 1 ps and are released six cycles later, and from the first clock edge to 400
+  cycles after the release the bench checks on every edge that ``tdo_en``, ``pready``, ``pslverr``, ``irq``,
   ``fuse_req_valid``, ``keyon_done``, ``keyon_pass`` and each collar's ``rd_ready``, ``wr_ready`` and
   ``rd_valid`` are known. The macro models count unknown read and write enables over the same
   window, and the run fails unless every macro of the netlist reports and none saw one.

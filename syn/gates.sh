@@ -20,7 +20,8 @@ cells=("$cells_dir"/asap7sc7p5t_{AO,OA,SIMPLE,INVBUF}_RVT_TT_201020.v
 mkdir -p "$work"
 
 # FILE LISTS
-# Paths in a list are relative to the list, -F includes another list, and +define lines pass.
+# Paths in a list are relative to the list, -F includes another list, and +define and +incdir
+# lines pass.
 expand_list() {
   local list=$1
   local dir
@@ -31,6 +32,7 @@ expand_list() {
       '' | '#'* | '//'*) ;;
       '-F '*) expand_list "$dir/${line#-F }" || return 1 ;;
       +define+*) echo "$line" ;;
+      +incdir+*) echo "+incdir+$(realpath -e "$dir/${line#+incdir+}")" || return 1 ;;
       -* | +*)
         echo "unsupported line in $list: $line" >&2
         return 1
@@ -92,15 +94,15 @@ else
 fi
 
 # RESET FROM X IN ICARUS
-# Flops, macros and the fuse responder start at X. The macro models count unknown enables from
-# two core cycles into the reset.
+# Flops, macros and the fuse responder start at X, and both resets fall at 1 ps. The bench checks
+# the control outputs and the macro models count unknown enables from the first clock edge on.
 idir="$work/icarus"
 mkdir -p "$idir"
 macros=$(expand_list dv/mem/macros.f)
 if iverilog -g2012 -o "$idir/sim" -s tb_reset_x "$netlist" "${cells[@]}" $macros \
   dv/gates/tb_reset_x.sv >"$idir/build.log" 2>&1; then
   log="$idir/reset_x.log"
-  timeout "$GATE_TIMEOUT" vvp -n "$idir/sim" +X_CHECK_FROM=4444 >"$log" 2>&1
+  timeout "$GATE_TIMEOUT" vvp -n "$idir/sim" +X_CHECK_FROM=0 >"$log" 2>&1
   macro_lines=$(grep -c '^MACRO-ENABLES' "$log")
   macro_bad=$(grep '^MACRO-ENABLES' "$log" | awk '$3 == 0 || $5 != 0' | wc -l)
   expected_macros=$(grep -c -E '^ *fake(ram|regfile)[0-9a-z_]* ' "$netlist")

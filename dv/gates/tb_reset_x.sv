@@ -16,8 +16,8 @@ module tb_reset_x;
 
   logic clk = 1'b0;
   logic tck = 1'b0;
-  logic rst_n = 1'b0;
-  logic trst_n = 1'b0;
+  logic rst_n = 1'b1;
+  logic trst_n = 1'b1;
   logic tms = 1'b1;
   logic tdi = 1'b0;
   wire tdo;
@@ -125,11 +125,13 @@ module tb_reset_x;
   end
 
   // SEQUENCE
-  // Both resets are low from time 0 with every flop and macro at X. Checks start two core cycles
-  // into the reset, run through its release and go on for RUN_CYCLES.
+  // Every flop and macro starts at X. Both resets fall at 1 ps, before the first clock edge, and
+  // the checks cover every edge from the first, through the release, for RUN_CYCLES after it.
   initial begin
-    repeat (2) @(negedge clk);
-    armed = 1'b1;
+    #1;
+    rst_n  = 1'b0;
+    trst_n = 1'b0;
+    armed  = 1'b1;
     repeat (RESET_CYCLES) @(negedge clk);
     @(negedge tck);
     trst_n = 1'b1;

@@ -112,25 +112,28 @@ module amb_macro_cells #(
   end
 `else
   // PLAIN ARRAY
-  // The gate-level run from X passes +X_CHECK_FROM=<ps>, after which every clock edge must see
-  // known enables. The count goes out at the end of the run.
+  // The gate-level run from X passes +X_CHECK_FROM=<n>, after which every clock edge from the
+  // n-th on must see known enables. The count goes out at the end of the run.
   logic [BITS-1:0] cells[WORDS];
-  longint x_from;
-  longint samples;
-  longint unknown;
+  int x_from;
+  int edges;
+  int samples;
+  int unknown;
 
   initial begin
     if (!$value$plusargs("X_CHECK_FROM=%d", x_from)) x_from = -1;
+    edges   = 0;
     samples = 0;
     unknown = 0;
   end
 
   always @(posedge clk) begin
-    if (x_from >= 0 && $time >= x_from) begin
+    edges <= edges + 1;
+    if (x_from >= 0 && edges >= x_from) begin
       samples <= samples + 1;
-      if ($isunknown({rd_en, wr_en})) begin
+      if ($isunknown(rd_en) || $isunknown(wr_en)) begin
         unknown <= unknown + 1;
-        if (unknown < 4) $display("X-ENABLE %m at %0t: read %b write %b", $time, rd_en, wr_en);
+        if (unknown < 4) $display("X-ENABLE %m at edge %0d: read %b write %b", edges, rd_en, wr_en);
       end
     end
     if (!TWO_PORT && rd_en === 1'b1 && wr_en === 1'b1)

@@ -69,11 +69,15 @@ transparent online test.
 | `dv/coverage/` | coverage build, exclusions with reasons, cover points |
 | `dv/mutants/` | mutant table, draw and run scripts, waivers |
 | `doc/` | interface specification, architecture, design review, verification plan |
+| `rtl/pnr/` | layout build wrapper: the platform macros at each collar's macro ports, and the units laid out alone |
+| `dv/mem/` | SRAM and fuse models, and our models of the platform macros of the layout build |
+| `dv/gates/` | gate-level reset bench for Icarus |
 | `sw/amb_regs.h` | C register header |
-| `syn/` | lint, elaboration and synthesis scripts, ASAP7 flow configuration |
+| `syn/` | lint, elaboration, synthesis, layout and gate-level scripts, ASAP7 flow configuration, constraints |
 
 Builds are selected by the `BUILD` parameter of `amb_top`: 0 default (16 collars), 1 minimum (one
-64x8 collar), 2 maximum shape (65536x144, four spare rows and columns), 3 spare sweep, 4 64 collars.
+64x8 collar), 2 maximum shape (65536x144, four spare rows and columns), 3 spare sweep, 4 64 collars,
+5 layout (three collars on the ASAP7 platform macros, top `amb_pnr_top` in `rtl/pnr/`).
 
 ## Running
 
@@ -81,12 +85,35 @@ The test command is `.ci/run`. It runs `make lint` (Verilator `-Wall` and slang 
 `make elab` (Yosys: no latch, loop, undriven or multiply driven net), `make test` (unit testbenches
 and top-level tests from `dv/tests/cases/*.list`), `make formal` (SymbiYosys proofs and their
 Verilator runs) and `make mutants`, and ends with `N passed, N failed`. Tests listed in
-`dv/known_issues.txt` run and report but do not fail it. `make coverage` and `make synth` run
-outside CI, and `make pnr` is not set up.
+`dv/known_issues.txt` run and report but do not fail it. `make coverage`, `make synth`, `make pnr`
+and `make gates` run outside CI.
 
 Needed on the machine: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with its
 solvers, OpenOCD, GCC, Python 3 with NumPy. `.ci/run` installs the Debian packages among them, and
 NumPy from PyPI, when they are missing.
+
+## Layout and sign-off
+
+`make pnr` runs the stock OpenROAD flow on the layout build (build 5), unit by unit, because the
+whole build is past the 40,000 cells a layout run here can take. The units are each collar with its
+link and its macros (`amb_pnr_collar`, `PNR_UNITS=collar0 collar1 collar2`) and the hub
+(`amb_pnr_hub`, `PNR_UNITS=hub`), all from one configuration (`syn/asap7/config.mk`, which picks the
+top from `AMB_UNIT`) and one SDC (`syn/asap7/constraints.sdc`). Each unit goes through detailed
+routing and the flow's final report with extraction, which also writes our sign-off sections
+(`syn/asap7/signoff.tcl`). `syn/pnr.sh` then reads the flow's reports and fails on a missing
+report or section, an unrouted net, a router DRC violation, negative setup or hold slack at the
+slow (WC) or fast (BC) corner, or a port without both a minimum and a maximum delay. The clocks are
+450 MHz on `clk` and 50 MHz on `tck`.
+
+In the layout build the collars wrap the flow's ASAP7 macros. Collar 0 (256x32, two spare rows and
+two spare columns) uses 32 data bits and 2 spare IOs of a fakeram7_256x34, with its spare rows in a
+fakeram_32x46. Collar 1 (64x64, 1R1W, word repair) is a fakeregfile_64x64, and collar 2 (512x8,
+word repair, read latency 2) a fakeram_512x8. The fakeram macros have no write mask, so these
+collars write whole words and ignore byte enables.
+
+`make gates` synthesizes `amb_pnr_top` and runs one top-level test (`march_faults`) on the netlist
+in Verilator with the platform's cell models, and the reset from X in Icarus. Neither target runs
+in CI, and netlists, logs and layouts stay in the build folder.
 
 ## Measured results
 

@@ -48,46 +48,11 @@ module amb_scheduler
   localparam int unsigned Slots = int'(CFG.num_slots);
   localparam int unsigned Groups = int'(CFG.num_groups);
   localparam int unsigned LinkStages = int'(CFG.link_stages);
-  localparam int unsigned ChunkSize = 4;  // collars summed per cycle
-  localparam int unsigned Chunks = (N + ChunkSize - 1) / ChunkSize;
-  localparam int unsigned ChunkW = clog2u(Chunks + 1);
-  localparam int unsigned IoW = 8;
-
   localparam amb_run_param_t KeyonParam = '{
       hammer_count: 16'd16,
       pause_cycles: 24'd1024,
       walk_base: '0
   };
-
-  typedef logic [MAX_COLLARS-1:0][IoW-1:0] io_table_t;
-
-  // Elaboration-time helper, reads the shape table only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic io_table_t io_widths(input amb_cfg_t cfg);
-    io_table_t t;
-    t = '0;
-    for (int c = 0; c < int'(cfg.num_collars); c++) t[c] = IoW'(shape_io_w(cfg.shape[c]));
-    return t;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  localparam io_table_t IoWidth = io_widths(CFG);
-
-  typedef logic [MAX_GROUPS-1:0][BUDGET_W-1:0] width_table_t;
-
-  // Widths of the default groups, shown from reset until the first run sums its own
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic width_table_t default_widths(input amb_cfg_t cfg);
-    width_table_t t;
-    t = '0;
-    for (int c = 0; c < int'(cfg.num_collars); c++) begin
-      t[cfg.shape[c].group] = t[cfg.shape[c].group] + BUDGET_W'(shape_io_w(cfg.shape[c]));
-    end
-    return t;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  localparam width_table_t DefaultWidth = default_widths(CFG);
 
   typedef enum logic [1:0] {
     PHASE_IDLE  = 2'd0,
@@ -108,32 +73,10 @@ module amb_scheduler
   logic                                             func_en_q;
   logic                                             run_done_q;
   logic                                             run_pass_q;
-  logic                                             evt_timeout_q;
-  logic                                             evt_over_budget_q;
   logic           [           31:0]                 run_count_q;
   logic           [           31:0]                 run_cycles_q;
   logic           [           31:0]                 keyon_cycles_q;
   logic           [   BUDGET_W-1:0]                 budget_q;
-  logic           [   BUDGET_W-1:0]                 budget_free_q;
-  amb_gstate_e    [ MAX_GROUPS-1:0]                 gstate_q;
-  logic           [ MAX_GROUPS-1:0][  BUDGET_W-1:0] width_q;
-  logic           [ MAX_GROUPS-1:0][ SLOT_ID_W-1:0] group_slot_q;
-  logic           [ MAX_GROUPS-1:0][          31:0] group_cycles_q;
-  logic           [     ChunkW-1:0]                 chunk_q;
-  logic                                             chunk_valid_q;
-  logic           [  ChunkSize-1:0][GROUP_ID_W-1:0] chunk_group_q;
-  logic           [  ChunkSize-1:0][       IoW-1:0] chunk_width_q;
-  logic                                             choice_valid_q;
-  logic           [ GROUP_ID_W-1:0]                 choice_group_q;
-  logic           [  SLOT_ID_W-1:0]                 choice_slot_q;
-  logic           [  MAX_SLOTS-1:0]                 slot_busy_q;
-  logic           [  MAX_SLOTS-1:0][GROUP_ID_W-1:0] slot_group_q;
-  logic           [  MAX_SLOTS-1:0][  BUDGET_W-1:0] slot_width_q;
-  logic           [  MAX_SLOTS-1:0][ TIMEOUT_W-1:0] slot_timeout_q;
-  logic           [  MAX_SLOTS-1:0][ TIMEOUT_W-1:0] slot_timer_q;
-  logic           [  MAX_SLOTS-1:0]                 slot_timed_out_q;
-  logic           [  MAX_SLOTS-1:0]                 slot_timer_hit_q;
-  logic           [  MAX_SLOTS-1:0][          31:0] slot_cycles_q;
   logic           [          N-1:0][ SLOT_ID_W-1:0] collar_slot_q;
   amb_mode_e      [          N-1:0]                 collar_mode_q;
   logic           [          N-1:0]                 collar_diag_q;
@@ -141,9 +84,9 @@ module amb_scheduler
   logic           [MAX_COLLARS-1:0]                 collar_fail_q;
 
   // SLOT SIGNALS
-  logic           [  MAX_SLOTS-1:0]                 seq_launch;
+  logic           [      Slots-1:0]                 seq_launch;
   logic           [      Slots-1:0]                 seq_abort;
-  logic           [  MAX_SLOTS-1:0]                 seq_release;
+  logic           [      Slots-1:0]                 seq_release;
   logic           [  MAX_SLOTS-1:0]                 seq_running;
   logic           [  MAX_SLOTS-1:0]                 seq_finished;
   logic           [  MAX_SLOTS-1:0]                 seq_aborted;
@@ -217,104 +160,101 @@ module amb_scheduler
     end
   end
 
-  // GROUP WIDTH CHUNKS
-  logic [MAX_GROUPS-1:0][BUDGET_W-1:0] chunk_sum;
-
-  always_comb begin
-    for (int g = 0; g < MAX_GROUPS; g++) begin
-      chunk_sum[g] = '0;
-      for (int j = 0; j < ChunkSize; j++) begin
-        if (chunk_group_q[j] == GROUP_ID_W'(g)) chunk_sum[g] += BUDGET_W'(chunk_width_q[j]);
-      end
-    end
-  end
-
-  // FIRST-FIT CHOICE
-  logic [MAX_GROUPS-1:0] fits;
-  logic [MAX_SLOTS-1:0] slot_free;
-  logic choose_now;
-  logic [GROUP_ID_W-1:0] fit_group;
-  logic [SLOT_ID_W-1:0] free_slot;
+  // GROUP TABLE AND SLOTS
+  logic any_pending;
+  logic run_clean;
+  logic widths_done;
+  logic choice_valid;
   logic launch_fire;
-
-  always_comb begin
-    for (int g = 0; g < MAX_GROUPS; g++) begin
-      fits[g] = (gstate_q[g] == GSTATE_PENDING) && (width_q[g] <= budget_free_q);
-    end
-    for (int s = 0; s < MAX_SLOTS; s++) slot_free[s] = (s < Slots) && !slot_busy_q[s];
-    fit_group = '0;
-    for (int g = MAX_GROUPS - 1; g >= 0; g--) if (fits[g]) fit_group = GROUP_ID_W'(g);
-    free_slot = '0;
-    for (int s = MAX_SLOTS - 1; s >= 0; s--) if (slot_free[s]) free_slot = SLOT_ID_W'(s);
-  end
-
-  assign choose_now = (phase_q == PHASE_SCHED) && !choice_valid_q && !abort_now && (|fits)
-      && (|slot_free);
-  assign launch_fire = choice_valid_q && !abort_now;
-
-  always_comb begin
-    for (int c = 0; c < N; c++) launch_member[c] = (collar_group[c] == choice_group_q);
-  end
-
-  // RETIRE
-  // One finished slot is retired per cycle, the lowest-numbered first.
+  logic [GROUP_ID_W-1:0] launch_group;
+  logic [SLOT_ID_W-1:0] launch_slot;
   logic retire_any;
   logic [SLOT_ID_W-1:0] retire_slot;
   logic [GROUP_ID_W-1:0] retire_group;
   amb_gstate_e retire_state;
+  logic [31:0] retire_cycles;
+  logic [MAX_SLOTS-1:0] slot_busy;
+  logic [MAX_SLOTS-1:0][GROUP_ID_W-1:0] slot_group;
+  logic [MAX_GROUPS-1:0][TIMEOUT_W-1:0] group_timeout;
 
+  amb_sched_groups #(
+      .CFG(CFG)
+  ) u_groups (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_any(start_any),
+      .start_enable(start_enable),
+      .width_phase(phase_q == PHASE_WIDTH),
+      .check_phase(phase_q == PHASE_CHECK),
+      .abort_now(abort_now),
+      .budget(budget_q),
+      .collar_group(collar_group),
+      .widths_done(widths_done),
+      .any_pending(any_pending),
+      .run_clean(run_clean),
+      .evt_over_budget(evt_over_budget),
+      .launch_fire(launch_fire),
+      .launch_group(launch_group),
+      .launch_slot(launch_slot),
+      .retire_any(retire_any),
+      .retire_group(retire_group),
+      .retire_state(retire_state),
+      .retire_cycles(retire_cycles),
+      .slot_busy(slot_busy),
+      .slot_group(slot_group),
+      .group_state(group_state),
+      .group_width(group_width),
+      .group_cycles(group_cycles)
+  );
+
+  // FIRST-FIT START, RETIRE AND TIMEOUT
   always_comb begin
-    retire_any  = 1'b0;
-    retire_slot = '0;
-    for (int s = MAX_SLOTS - 1; s >= 0; s--) begin
-      if (slot_busy_q[s] && seq_finished[s]) begin
-        retire_any  = 1'b1;
-        retire_slot = SLOT_ID_W'(s);
-      end
-    end
-    retire_group = slot_group_q[retire_slot];
-    if (seq_aborted[retire_slot]) begin
-      retire_state = slot_timed_out_q[retire_slot] ? GSTATE_TIMEOUT : GSTATE_ABORTED;
-    end else begin
-      retire_state = seq_fail[retire_slot] ? GSTATE_FAIL : GSTATE_PASS;
-    end
+    for (int g = 0; g < MAX_GROUPS; g++) group_timeout[g] = group_cfg[g].timeout;
   end
 
-  // TIMEOUT
-  logic [MAX_SLOTS-1:0] expire;
+  amb_sched_start #(
+      .CFG(CFG)
+  ) u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_any(start_any),
+      .start_budget(start_keyon ? CFG.toggle_budget : run_cfg.toggle_budget),
+      .budget(budget_q),
+      .sched_phase(phase_q == PHASE_SCHED),
+      .abort_now(abort_now),
+      .cmd_abort(cmd_abort),
+      .group_state(group_state),
+      .group_width(group_width),
+      .group_timeout(group_timeout),
+      .choice_valid(choice_valid),
+      .launch_fire(launch_fire),
+      .launch_group(launch_group),
+      .launch_slot(launch_slot),
+      .retire_any(retire_any),
+      .retire_slot(retire_slot),
+      .retire_group(retire_group),
+      .retire_state(retire_state),
+      .retire_cycles(retire_cycles),
+      .slot_busy(slot_busy),
+      .slot_group(slot_group),
+      .evt_timeout(evt_timeout),
+      .seq_launch(seq_launch),
+      .seq_release(seq_release),
+      .seq_abort(seq_abort),
+      .seq_running(seq_running),
+      .seq_finished(seq_finished),
+      .seq_aborted(seq_aborted),
+      .seq_fail(seq_fail),
+      .seq_stalled(seq_stalled)
+  );
 
+  // Members of the group being started
   always_comb begin
-    for (int s = 0; s < MAX_SLOTS; s++) begin
-      expire[s] = slot_busy_q[s] && seq_running[s] && slot_timer_hit_q[s];
-      seq_launch[s] = launch_fire && (choice_slot_q == SLOT_ID_W'(s));
-      seq_release[s] = retire_any && (retire_slot == SLOT_ID_W'(s));
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      seq_abort[s] = slot_busy_q[s] && seq_running[s] && (expire[s] || cmd_abort);
-    end
+    for (int c = 0; c < N; c++) launch_member[c] = (collar_group[c] == launch_group);
   end
 
   // RUN END
-  logic any_pending;
-  logic run_clean;
-
-  always_comb begin
-    any_pending = 1'b0;
-    run_clean   = 1'b1;
-    for (int g = 0; g < MAX_GROUPS; g++) begin
-      if (gstate_q[g] == GSTATE_PENDING) any_pending = 1'b1;
-      if ((gstate_q[g] == GSTATE_FAIL) || (gstate_q[g] == GSTATE_TIMEOUT)
-          || (gstate_q[g] == GSTATE_SKIPPED) || (gstate_q[g] == GSTATE_ABORTED)) begin
-        run_clean = 1'b0;
-      end
-    end
-  end
-
-  assign finish_now = (phase_q == PHASE_SCHED) && !any_pending && !(|slot_busy_q)
-      && !choice_valid_q;
+  assign finish_now = (phase_q == PHASE_SCHED) && !any_pending && !(|slot_busy) && !choice_valid;
 
   // RUN CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -334,21 +274,14 @@ module amb_scheduler
       run_cycles_q <= '0;
       keyon_cycles_q <= '0;
       budget_q <= '0;
-      chunk_q <= '0;
-      chunk_valid_q <= 1'b0;
-      chunk_group_q <= '0;
-      chunk_width_q <= '0;
-      evt_over_budget_q <= 1'b0;
     end else begin
       fuse_seen_q <= fuse_seen_q || fuse_done;
       keyon_pending_q <= keyon_pending_next;
       keyon_active_q <= keyon_active_next;
       func_en_q <= fuse_done && !keyon_pending_next && !keyon_active_next;
       run_done_q <= 1'b0;
-      evt_over_budget_q <= 1'b0;
       if (phase_q != PHASE_IDLE) run_count_q <= run_count_q + 1'b1;
       if (abort_now) abort_q <= 1'b1;
-      chunk_valid_q <= 1'b0;
 
       case (phase_q)
         PHASE_IDLE: begin
@@ -358,33 +291,14 @@ module amb_scheduler
             abort_q <= 1'b0;
             run_count_q <= 32'd1;
             budget_q <= start_keyon ? CFG.toggle_budget : run_cfg.toggle_budget;
-            chunk_q <= '0;
             if (start_keyon) begin
               keyon_done_q <= 1'b0;
               keyon_pass_q <= 1'b0;
             end
           end
         end
-        PHASE_WIDTH: begin
-          if (chunk_q == ChunkW'(Chunks)) begin
-            phase_q <= PHASE_CHECK;
-          end else begin
-            chunk_q <= chunk_q + 1'b1;
-            chunk_valid_q <= 1'b1;
-            for (int j = 0; j < ChunkSize; j++) begin
-              chunk_group_q[j] <= collar_group[ChunkSize*int'(chunk_q)+j];
-              chunk_width_q[j] <= IoWidth[ChunkSize*int'(chunk_q)+j];
-            end
-          end
-        end
-        PHASE_CHECK: begin
-          phase_q <= PHASE_SCHED;
-          for (int g = 0; g < MAX_GROUPS; g++) begin
-            if ((gstate_q[g] == GSTATE_PENDING) && (width_q[g] > budget_q) && !abort_now) begin
-              evt_over_budget_q <= 1'b1;
-            end
-          end
-        end
+        PHASE_WIDTH: if (widths_done) phase_q <= PHASE_CHECK;
+        PHASE_CHECK: phase_q <= PHASE_SCHED;
         default: begin
           if (finish_now) begin
             phase_q <= PHASE_IDLE;
@@ -400,106 +314,6 @@ module amb_scheduler
           end
         end
       endcase
-    end
-  end
-
-  // GROUP TABLE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gstate_q <= {MAX_GROUPS{GSTATE_IDLE}};
-      width_q <= DefaultWidth;
-      group_slot_q <= '0;
-      group_cycles_q <= '0;
-    end else begin
-      if (start_any) begin
-        for (int g = 0; g < MAX_GROUPS; g++) begin
-          gstate_q[g] <= start_enable[g] ? GSTATE_PENDING : GSTATE_IDLE;
-        end
-        width_q <= '0;
-        group_cycles_q <= '0;
-      end else begin
-        if (chunk_valid_q) begin
-          for (int g = 0; g < MAX_GROUPS; g++) width_q[g] <= width_q[g] + chunk_sum[g];
-        end
-        for (int g = 0; g < MAX_GROUPS; g++) begin
-          if (gstate_q[g] == GSTATE_PENDING) begin
-            if (abort_now) begin
-              gstate_q[g] <= GSTATE_ABORTED;
-            end else if (phase_q == PHASE_CHECK) begin
-              if (width_q[g] == '0) gstate_q[g] <= GSTATE_IDLE;
-              else if (width_q[g] > budget_q) gstate_q[g] <= GSTATE_SKIPPED;
-            end
-          end
-        end
-        if (launch_fire) begin
-          gstate_q[choice_group_q] <= GSTATE_RUNNING;
-          group_slot_q[choice_group_q] <= choice_slot_q;
-        end
-        if (retire_any) begin
-          gstate_q[retire_group] <= retire_state;
-          group_cycles_q[retire_group] <= slot_cycles_q[retire_slot];
-        end
-      end
-    end
-  end
-
-  // SLOTS AND BUDGET
-  logic [BUDGET_W-1:0] launch_width;
-  logic [BUDGET_W-1:0] retire_width;
-
-  assign launch_width = launch_fire ? width_q[choice_group_q] : '0;
-  assign retire_width = retire_any ? slot_width_q[retire_slot] : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      choice_valid_q <= 1'b0;
-      choice_group_q <= '0;
-      choice_slot_q <= '0;
-      budget_free_q <= '0;
-      slot_busy_q <= '0;
-      slot_group_q <= '0;
-      slot_width_q <= '0;
-      slot_timeout_q <= '0;
-      slot_timer_q <= '0;
-      slot_timed_out_q <= '0;
-      slot_timer_hit_q <= '0;
-      slot_cycles_q <= '0;
-      evt_timeout_q <= 1'b0;
-    end else begin
-      choice_valid_q <= choose_now;
-      if (choose_now) begin
-        choice_group_q <= fit_group;
-        choice_slot_q  <= free_slot;
-      end
-      evt_timeout_q <= |expire;
-
-      if (start_any) begin
-        budget_free_q <= start_keyon ? CFG.toggle_budget : run_cfg.toggle_budget;
-      end else begin
-        budget_free_q <= budget_free_q - launch_width + retire_width;
-      end
-
-      for (int s = 0; s < MAX_SLOTS; s++) begin
-        // The compare is registered, so the abort leaves one cycle after the count is reached.
-        slot_timer_hit_q[s] <= slot_busy_q[s] && (slot_timeout_q[s] != '0)
-            && (slot_timer_q[s] >= slot_timeout_q[s]);
-        if (slot_busy_q[s]) begin
-          slot_cycles_q[s] <= slot_cycles_q[s] + 1'b1;
-          if (seq_running[s] && !seq_stalled[s]) slot_timer_q[s] <= slot_timer_q[s] + 1'b1;
-          if (expire[s]) slot_timed_out_q[s] <= 1'b1;
-        end
-        if (seq_launch[s]) begin
-          slot_busy_q[s] <= 1'b1;
-          slot_group_q[s] <= choice_group_q;
-          slot_width_q[s] <= width_q[choice_group_q];
-          slot_timeout_q[s] <= group_cfg[choice_group_q].timeout;
-          slot_timer_q[s] <= '0;
-          slot_timed_out_q[s] <= 1'b0;
-          slot_timer_hit_q[s] <= 1'b0;
-          slot_cycles_q[s] <= 32'd1;
-        end
-        if (seq_release[s]) slot_busy_q[s] <= 1'b0;
-      end
     end
   end
 
@@ -524,9 +338,9 @@ module amb_scheduler
           collar_fail_q[c] <= sched_rsp[c].fail;
         end
         if (launch_fire && launch_member[c]) begin
-          collar_slot_q[c] <= choice_slot_q;
-          collar_mode_q[c] <= group_cfg[choice_group_q].mode;
-          collar_diag_q[c] <= group_cfg[choice_group_q].diag;
+          collar_slot_q[c] <= launch_slot;
+          collar_mode_q[c] <= group_cfg[launch_group].mode;
+          collar_diag_q[c] <= group_cfg[launch_group].diag;
         end
       end
     end
@@ -558,7 +372,7 @@ module amb_scheduler
           .rst_n(rst_n),
           .launch(seq_launch[s]),
           .launch_member(launch_member),
-          .launch_prog(group_cfg[choice_group_q].prog),
+          .launch_prog(group_cfg[launch_group].prog),
           .launch_last(launch_last),
           .abort_group(seq_abort[s]),
           .release_slot(seq_release[s]),
@@ -611,7 +425,7 @@ module amb_scheduler
       .prog_rd_hi(prog_rd_hi),
       .prog_base(prog_base),
       .prog_last(prog_last),
-      .info_prog(group_cfg[choice_group_q].prog),
+      .info_prog(group_cfg[launch_group].prog),
       .info_last(launch_last),
       .fetch_req(fetch_req),
       .fetch_prog(fetch_prog),
@@ -624,8 +438,6 @@ module amb_scheduler
   // OUTPUTS
   // A key-on test that waits behind a RUN keeps the command path busy between the two
   assign sched_busy = (phase_q != PHASE_IDLE) || keyon_pending_q;
-  assign group_state = gstate_q;
-  assign group_cycles = group_cycles_q;
   assign run_done = run_done_q;
   assign run_pass = run_pass_q;
   assign collar_done = collar_done_q;
@@ -635,51 +447,14 @@ module amb_scheduler
   assign keyon_pass = keyon_pass_q;
   assign run_cycles = run_cycles_q;
   assign keyon_cycles = keyon_cycles_q;
-  assign evt_timeout = evt_timeout_q;
-  assign evt_over_budget = evt_over_budget_q;
 
   // The widths are partial from the start until the last chunk is added
-  assign group_width = width_q;
   assign group_width_busy = start_any || (phase_q == PHASE_WIDTH);
 
   // ASSERTIONS
-  logic [BUDGET_W-1:0] budget_in_use;
-
-  always_comb begin
-    budget_in_use = '0;
-    for (int s = 0; s < MAX_SLOTS; s++) begin
-      if (slot_busy_q[s]) budget_in_use += slot_width_q[s];
-    end
-  end
-
   initial begin
     assert (cfg_ok(CFG))
     else $fatal(1, "amb_scheduler: configuration out of range");
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) budget_in_use <= budget_q)
-  else $error("amb_scheduler: budget in use exceeds the toggle budget");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (phase_q == PHASE_SCHED) |-> budget_in_use + budget_free_q == budget_q)
-  else $error("amb_scheduler: free budget out of step with the running groups");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      launch_fire |-> gstate_q[choice_group_q] == GSTATE_PENDING)
-  else $error("amb_scheduler: group started twice in one run");
-
-  assert property (@(posedge clk) disable iff (!rst_n) launch_fire |-> !slot_busy_q[choice_slot_q])
-  else $error("amb_scheduler: group started on a busy slot");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      launch_fire |-> width_q[choice_group_q] <= budget_free_q)
-  else $error("amb_scheduler: group started beyond the free budget");
-
-  for (genvar g = 0; g < MAX_GROUPS; g++) begin : g_group_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (gstate_q[g] == GSTATE_RUNNING) |->
-        slot_busy_q[group_slot_q[g]] && (slot_group_q[group_slot_q[g]] == GROUP_ID_W'(g)))
-    else $error("amb_scheduler: running group %0d holds no slot", g);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) sched_busy |-> !cmd_run && !cmd_keyon)

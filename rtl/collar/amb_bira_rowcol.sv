@@ -9,10 +9,7 @@ module amb_bira_rowcol
     input  logic                             clear,
     input  logic                             fail_valid,
     input  logic        [MAX_RAW_ADDR_W-1:0] fail_addr,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // IOs at and above W + C never fail
     input  logic        [      MAX_IO_W-1:0] fail_bits,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             analyse,
     output logic                             busy,
     output logic                             result_valid,
@@ -21,849 +18,166 @@ module amb_bira_rowcol
     output amb_repair_t                      result
 );
 
-  localparam int unsigned W = int'(SHAPE.data_bits);
   localparam int unsigned R = int'(SHAPE.spare_rows);
   localparam int unsigned C = int'(SHAPE.spare_cols);
-  localparam int unsigned IoW = W + C;
+  localparam int unsigned IoW = int'(SHAPE.data_bits) + C;
   localparam int unsigned Entries = 2 * R + R * C + 1;
   localparam int unsigned IdxW = (Entries > 1) ? clog2u(Entries) : 1;
   localparam int unsigned FillW = clog2u(Entries + 1);
-  localparam int unsigned RamDepth = 1 << IdxW;
   localparam int unsigned RowW = shape_row_idx_w(SHAPE);
   localparam int unsigned RowSlots = (R > 0) ? R : 1;
-  localparam int unsigned SpareIdxW = (R > 1) ? clog2u(R) : 1;
   localparam int unsigned IoCountW = (R > 0) ? clog2u(R + 1) : 1;
   localparam int unsigned IoIdxW = clog2u(IoW);
-  localparam bit RepairMost = SHAPE.bira == BIRA_RM;
 
-  typedef logic [3:0] count_t;  // saturating counts, at most 5
-  typedef logic [IoW-1:0] io_vec_t;
-  typedef logic [IoIdxW:0] pick_t;  // {found, index}
-
-  // COUNT AND PRIORITY TREES
-  localparam int unsigned TreeLevels = clog2u(IoW);
-
-  function automatic count_t add_sat(input count_t a, input count_t b);
-    logic [4:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return (sum > 5'(C + 1)) ? count_t'(C + 1) : count_t'(sum);
-  endfunction
-
-  // Set bits of an IO vector, saturating at C + 1
-  function automatic count_t count_sat(input io_vec_t bits);
-    count_t node[IoW];
-    for (int i = 0; i < int'(IoW); i++) node[i] = count_t'(bits[i]);
-    for (int l = 0; l < int'(TreeLevels); l++) begin
-      for (int i = 0; i < int'(IoW); i += 2 << l) begin
-        if (i + (1 << l) < int'(IoW)) node[i] = add_sat(node[i], node[i+(1<<l)]);
-      end
-    end
-    return node[0];
-  endfunction
-
-  // Lowest set bit as {found, index}
-  function automatic pick_t first_set(input io_vec_t bits);
-    pick_t node[IoW];
-    for (int i = 0; i < int'(IoW); i++) node[i] = {bits[i], IoIdxW'(i)};
-    for (int l = 0; l < int'(TreeLevels); l++) begin
-      for (int i = 0; i < int'(IoW); i += 2 << l) begin
-        if (i + (1 << l) < int'(IoW) && !node[i][IoIdxW]) node[i] = node[i+(1<<l)];
-      end
-    end
-    return node[0];
-  endfunction
-
-  // ALLOCATION STATE
-  typedef enum logic [4:0] {
-    S_RUN,
-    S_DRAIN,
-    S_PREP,
-    S_INIT,
-    S_SCAN,
-    S_COL_MAX,
-    S_COL_PICK,
-    S_DECIDE,
-    S_ROW_READ,
-    S_ROW_SUB,
-    S_SPLIT_READ,
-    S_SPLIT_PICK,
-    S_BIND_SCAN,
-    S_BIND_EVAL,
-    S_BIND_ROW,
-    S_LIST,
-    S_MASK,
-    S_CHECK_SCAN,
-    S_FINISH,
-    S_DONE
-  } state_e;
-
-  state_e state_q;
-  state_e state_d;
-
-  // INPUT STAGE
-  logic in_valid_q;
-  logic [MAX_RAW_ADDR_W-1:0] in_addr_q;
-  io_vec_t in_bits_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-      in_addr_q  <= '0;
-      in_bits_q  <= '0;
-    end else begin
-      in_valid_q <= fail_valid;
-      if (fail_valid) begin
-        in_addr_q <= fail_addr;
-        in_bits_q <= fail_bits[IoW-1:0];
-      end
-    end
-  end
-
-  // PHYSICAL ROW
-  logic map_spare;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the row is needed, because a row fault covers every mux position.
-  logic [MAX_ROW_W-1:0] map_row;
-  logic [2:0] map_col;
-  logic [MAX_WORD_ADDR_W-1:0] map_phys;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  amb_addr_scramble #(
-      .SHAPE(SHAPE)
-  ) u_scramble (
-      .log_addr (in_addr_q),
-      .spare    (map_spare),
-      .row      (map_row),
-      .col      (map_col),
-      .phys_addr(map_phys)
-  );
-
-  logic sc_valid_q;
-  logic sc_spare_q;
-  logic [RowW-1:0] sc_row_q;
-  logic [SpareIdxW-1:0] sc_spare_idx_q;
-  io_vec_t sc_bits_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sc_valid_q <= 1'b0;
-      sc_spare_q <= 1'b0;
-      sc_row_q <= '0;
-      sc_spare_idx_q <= '0;
-      sc_bits_q <= '0;
-    end else begin
-      sc_valid_q <= in_valid_q && !clear;
-      if (in_valid_q) begin
-        sc_spare_q <= map_spare;
-        sc_row_q <= map_row[RowW-1:0];
-        sc_spare_idx_q <= map_row[SpareIdxW-1:0];
-        sc_bits_q <= in_bits_q;
-      end
-    end
-  end
-
-  // FAULT TABLE
-  // Row addresses sit in flops for the lookup, the IO vectors in the RAM wrapper.
-  logic [Entries-1:0] entry_valid_q;
-  logic [Entries-1:0][RowW-1:0] entry_row_q;
-  logic [Entries-1:0] entry_reserved_q;  // must-repair row
-  logic [FillW-1:0] fill_q;
-  logic [IoW-1:0][IoCountW-1:0] io_count_q;  // distinct stored rows per IO, then uncovered rows
-  io_vec_t col_reserved_q;  // must-repair IOs, spare IOs included
-  logic [RowSlots-1:0][IoW-1:0] spare_vec_q;
-  logic overflow_q;
-  count_t reserved_rows_q;  // saturates at R + 1
-
-  // One counter and one IO priority encoder serve the run and every allocation step
-  count_t shared_count;
-  pick_t shared_first;
-
-  // Table indices beyond the last entry read as empty
-  function automatic logic entry_bit(input logic [Entries-1:0] bits, input logic [IdxW-1:0] idx);
-    logic value;
-    value = 1'b0;
-    for (int e = 0; e < int'(Entries); e++) if (idx == IdxW'(e)) value = bits[e];
-    return value;
-  endfunction
-
-  function automatic logic [RowW-1:0] entry_row(input logic [IdxW-1:0] idx);
-    logic [RowW-1:0] value;
-    value = '0;
-    for (int e = 0; e < int'(Entries); e++) if (idx == IdxW'(e)) value = entry_row_q[e];
-    return value;
-  endfunction
-
-  logic vec_wr_en;
-  logic [IdxW-1:0] vec_wr_idx;
-  io_vec_t vec_wr_data;
-  logic vec_rd_en;
-  logic [IdxW-1:0] vec_rd_idx;
+  // Fault table
+  logic drained;
+  logic [IoW-1:0] upd_vec;
   logic vec_rd_valid;
-  io_vec_t vec_rd_data;
+  logic [IoW-1:0] vec_rd_data;
+  logic [IoW-1:0][IoCountW-1:0] io_count;
+  logic [FillW-1:0] fill_q;
+  logic [Entries-1:0][RowW-1:0] entry_row_q;
+  logic [Entries-1:0] entry_reserved_q;
+  logic [IoW-1:0] col_reserved_q;
+  logic [RowSlots-1:0][IoW-1:0] spare_vec_q;
+  logic [3:0] reserved_rows_q;
+  logic overflow_q;
 
-  amb_ram_1r1w #(
-      .WIDTH(IoW),
-      .DEPTH(RamDepth)
-  ) u_vectors (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_en   (vec_wr_en),
-      .wr_addr (vec_wr_idx),
-      .wr_data (vec_wr_data),
-      .rd_en   (vec_rd_en),
-      .rd_addr (vec_rd_idx),
-      .rd_valid(vec_rd_valid),
-      .rd_data (vec_rd_data)
-  );
-
-  // LOOKUP STAGE
-  // A row sits in at most one entry, so the hit index is an OR of the hitting indices.
-  logic [Entries-1:0] hit_vec;
-  logic hit_found;
-  logic [IdxW-1:0] hit_idx;
-  logic lookup_fwd;
-
-  always_comb begin
-    hit_vec = '0;
-    hit_idx = '0;
-    for (int e = 0; e < int'(Entries); e++) begin
-      hit_vec[e] = entry_valid_q[e] && (entry_row_q[e] == sc_row_q);
-      hit_idx |= hit_vec[e] ? IdxW'(e) : '0;
-    end
-    hit_found = hit_vec != '0;
-  end
-
-  logic lk_valid_q;
-  logic lk_spare_q;
-  logic [RowW-1:0] lk_row_q;
-  logic [SpareIdxW-1:0] lk_spare_idx_q;
-  io_vec_t lk_bits_q;
-  logic lk_hit_q;
-  logic [IdxW-1:0] lk_idx_q;
-  logic lk_reserved_q;
-  logic lk_fwd_q;  // same row as the fail ahead: take its result, not the table
-
-  assign lookup_fwd = lk_valid_q && !lk_spare_q && !sc_spare_q && (lk_row_q == sc_row_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lk_valid_q <= 1'b0;
-      lk_spare_q <= 1'b0;
-      lk_row_q <= '0;
-      lk_spare_idx_q <= '0;
-      lk_bits_q <= '0;
-      lk_hit_q <= 1'b0;
-      lk_idx_q <= '0;
-      lk_reserved_q <= 1'b0;
-      lk_fwd_q <= 1'b0;
-    end else begin
-      lk_valid_q <= sc_valid_q && !clear;
-      if (sc_valid_q) begin
-        lk_spare_q <= sc_spare_q;
-        lk_row_q <= sc_row_q;
-        lk_spare_idx_q <= sc_spare_idx_q;
-        lk_bits_q <= sc_bits_q;
-        lk_hit_q <= hit_found;
-        lk_idx_q <= hit_idx;
-        lk_reserved_q <= entry_bit(entry_reserved_q, hit_idx);
-        lk_fwd_q <= lookup_fwd;
-      end
-    end
-  end
-
-  // UPDATE STAGE
-  logic last_exists_q;
-  logic [IdxW-1:0] last_idx_q;
-  io_vec_t last_vec_q;
-  logic last_reserved_q;
-
-  logic upd_main;
-  logic upd_exists;
-  logic [IdxW-1:0] upd_idx;
-  io_vec_t upd_old;
-  logic upd_reserved;
-  io_vec_t at_limit;
-  io_vec_t upd_new;
-  io_vec_t upd_trip;
-  io_vec_t upd_keep;
-  logic upd_live;
-  logic upd_full;
-  logic upd_need;
-  logic upd_alloc;
-  logic upd_store;
-  logic upd_write;
-  io_vec_t upd_vec;
-  logic [IdxW-1:0] upd_wr_idx;
-  logic upd_row_trip;
-
-  always_comb begin
-    for (int i = 0; i < int'(IoW); i++) at_limit[i] = io_count_q[i] == IoCountW'(R);
-    upd_main = lk_valid_q && !lk_spare_q;
-    upd_exists = lk_fwd_q ? last_exists_q : lk_hit_q;
-    upd_idx = lk_fwd_q ? last_idx_q : lk_idx_q;
-    upd_old = lk_fwd_q ? last_vec_q : (lk_hit_q ? vec_rd_data : '0);
-    upd_reserved = lk_fwd_q ? last_reserved_q : (lk_hit_q && lk_reserved_q);
-
-    // A bit that trips its IO's limit reserves the IO and is not stored.
-    upd_new = lk_bits_q & ~upd_old & ~col_reserved_q;
-    upd_trip = upd_new & at_limit;
-    upd_keep = upd_new & ~at_limit;
-    upd_live = upd_main && !upd_reserved;
-    upd_full = fill_q == FillW'(Entries);
-    upd_need = upd_live && !upd_exists && (upd_keep != '0);
-    upd_alloc = upd_need && !upd_full;
-    upd_store = upd_live && (upd_exists || !upd_full);
-    upd_write = upd_live && (upd_exists || upd_alloc);
-    upd_vec = upd_old | upd_keep;
-    upd_wr_idx = upd_exists ? upd_idx : IdxW'(fill_q);
-    upd_row_trip = shared_count > count_t'(C);
-  end
-
-  assign vec_wr_en   = upd_write;
-  assign vec_wr_idx  = upd_wr_idx;
-  assign vec_wr_data = upd_vec;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_exists_q <= 1'b0;
-      last_idx_q <= '0;
-      last_vec_q <= '0;
-      last_reserved_q <= 1'b0;
-    end else if (upd_main) begin
-      last_exists_q <= upd_exists || upd_alloc;
-      last_idx_q <= upd_wr_idx;
-      last_vec_q <= upd_write ? upd_vec : upd_old;
-      last_reserved_q <= upd_reserved || (upd_write && upd_row_trip);
-    end
-  end
-
-  // ALLOCATION SIGNALS
-  logic [Entries-1:0] row_sel_q;  // main rows given a spare row
-  io_vec_t col_sel_q;  // IOs taken out of the data path
-  logic [Entries-1:0] row_bound_q;
-  count_t row_count_q;
-  count_t col_count_q;
-  count_t rows_left;
-  count_t cols_left;
-  logic [RowSlots-1:0] spare_assigned_q;
-  io_vec_t data_mask_q;  // IOs that carry data after the repair
-  io_vec_t list_mask_q;
-  count_t list_count_q;
-  logic alloc_fail_q;
+  // Allocation
+  logic idle;
+  logic run_phase;
+  logic drain_phase;
+  logic [3:0] upd_count;
+  logic alloc_rd_en;
+  logic [IdxW-1:0] alloc_rd_idx;
+  logic [IoW-1:0] count_sub;
+  logic list_start;
+  logic list_phase;
+  logic mask_phase;
+  logic check_sample;
+  logic [IoW-1:0] col_sel;
+  logic [3:0] col_count;
+  logic [RowSlots-1:0] spare_assigned;
+  logic [IoIdxW:0] first_pick;
   logic result_valid_q;
   logic repairable_q;
-  amb_repair_t result_q;
+  logic [MAX_SPARE_ROWS-1:0] row_valid;
+  logic [MAX_SPARE_ROWS-1:0][MAX_ROW_W-1:0] row;
 
-  assign rows_left = count_t'(R) - row_count_q;
-  assign cols_left = count_t'(C) - col_count_q;
+  // Coverage check
+  logic [IoW-1:0] list_mask;
+  logic check_pass;
+  logic [MAX_SPARE_COLS-1:0] col_valid;
+  logic [MAX_SPARE_COLS-1:0][IO_IDX_W-1:0] col;
 
-  // SCAN OF THE TABLE
-  // One entry per cycle: read, count its uncovered faults, then compare with the best so far.
-  // The best entry is ranked by class first: a must-repair row, then for ESP a row of two or
-  // more faults, then any row with a fault. Inside a class RM prefers the larger count, and the
-  // lower physical row wins a tie.
-  typedef enum logic [2:0] {
-    SCAN_NONE,
-    SCAN_SUB,   // take must-repair rows out of the IO counts
-    SCAN_PICK,  // best row of the step
-    SCAN_BIND,  // lowest replaced row not yet bound
-    SCAN_CHECK  // coverage of every stored fault
-  } scan_e;
+  // FAULT TABLE
+  amb_bira_table #(
+      .SHAPE(SHAPE)
+  ) u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .fail_valid    (fail_valid),
+      .fail_addr     (fail_addr),
+      .fail_bits     (fail_bits),
+      .run_phase     (run_phase),
+      .drain_phase   (drain_phase),
+      .drained       (drained),
+      .upd_vec       (upd_vec),
+      .upd_count     (upd_count),
+      .alloc_rd_en   (alloc_rd_en),
+      .alloc_rd_idx  (alloc_rd_idx),
+      .vec_rd_valid  (vec_rd_valid),
+      .vec_rd_data   (vec_rd_data),
+      .count_sub     (count_sub),
+      .io_count      (io_count),
+      .fill          (fill_q),
+      .entry_row     (entry_row_q),
+      .entry_reserved(entry_reserved_q),
+      .col_reserved  (col_reserved_q),
+      .spare_vec     (spare_vec_q),
+      .reserved_rows (reserved_rows_q),
+      .overflow      (overflow_q)
+  );
 
-  scan_e scan_mode;
-  logic scan_run_q;
-  logic [IdxW-1:0] scan_ptr_q;
-  logic s1_valid_q;
-  logic [IdxW-1:0] s1_idx_q;
-  logic s2_valid_q;
-  logic [IdxW-1:0] s2_idx_q;
-  count_t s2_rc_q;
-  logic [1:0] s2_class_q;
-  logic s2_elig_q;
-  logic best_valid_q;
-  logic [IdxW-1:0] best_idx_q;
-  count_t best_rc_q;
-  logic [1:0] best_class_q;
-  logic [RowW-1:0] best_row_q;
-  logic scan_done;
-  logic scan_start;
+  // ALLOCATION
+  amb_bira_alloc #(
+      .SHAPE(SHAPE)
+  ) u_alloc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .analyse       (analyse),
+      .idle          (idle),
+      .run_phase     (run_phase),
+      .drain_phase   (drain_phase),
+      .drained       (drained),
+      .upd_vec       (upd_vec),
+      .upd_count     (upd_count),
+      .alloc_rd_en   (alloc_rd_en),
+      .alloc_rd_idx  (alloc_rd_idx),
+      .vec_rd_valid  (vec_rd_valid),
+      .vec_rd_data   (vec_rd_data),
+      .count_sub     (count_sub),
+      .io_count      (io_count),
+      .fill          (fill_q),
+      .entry_row     (entry_row_q),
+      .entry_reserved(entry_reserved_q),
+      .col_reserved  (col_reserved_q),
+      .spare_vec     (spare_vec_q),
+      .reserved_rows (reserved_rows_q),
+      .overflow      (overflow_q),
+      .list_start    (list_start),
+      .list_phase    (list_phase),
+      .mask_phase    (mask_phase),
+      .check_sample  (check_sample),
+      .col_sel       (col_sel),
+      .col_count     (col_count),
+      .spare_assigned(spare_assigned),
+      .list_mask     (list_mask),
+      .first_pick    (first_pick),
+      .check_pass    (check_pass),
+      .result_valid  (result_valid_q),
+      .repairable    (repairable_q),
+      .row_valid     (row_valid),
+      .row           (row)
+  );
 
-  io_vec_t s1_uncovered;
-  count_t s1_rc;
-  logic s1_sel;
-  logic s1_elig;
-  logic [1:0] s1_class;
-  logic s2_better;
-  logic [RowW-1:0] s2_row;
-  logic s2_by_count;
-
-  always_comb begin
-    case (state_q)
-      S_INIT: scan_mode = SCAN_SUB;
-      S_SCAN: scan_mode = SCAN_PICK;
-      S_BIND_SCAN: scan_mode = SCAN_BIND;
-      S_CHECK_SCAN: scan_mode = SCAN_CHECK;
-      default: scan_mode = SCAN_NONE;
-    endcase
-    s1_uncovered = vec_rd_data & ~col_sel_q;
-    s1_rc = shared_count;
-    s1_sel = entry_bit(row_sel_q, s1_idx_q);
-    s1_elig = 1'b0;
-    s1_class = 2'd1;
-    if (scan_mode == SCAN_PICK) begin
-      s1_elig = !s1_sel && (s1_rc != '0);
-      if (s1_rc > cols_left) s1_class = 2'd3;
-      else if (!RepairMost && (s1_rc >= count_t'(2))) s1_class = 2'd2;
-    end else if (scan_mode == SCAN_BIND) begin
-      s1_elig = s1_sel && !entry_bit(row_bound_q, s1_idx_q);
-    end
-    s2_row = entry_row(s2_idx_q);
-    s2_by_count = RepairMost && (scan_mode == SCAN_PICK) && (s2_class_q == 2'd1);
-    s2_better = s2_elig_q && (!best_valid_q || (s2_class_q > best_class_q) ||
-        ((s2_class_q == best_class_q) && ((s2_by_count && (s2_rc_q > best_rc_q)) ||
-        ((!s2_by_count || (s2_rc_q == best_rc_q)) && (s2_row < best_row_q)))));
-  end
-
-  assign scan_done = !scan_run_q && !s1_valid_q && !s2_valid_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_run_q <= 1'b0;
-      scan_ptr_q <= '0;
-      s1_valid_q <= 1'b0;
-      s1_idx_q <= '0;
-      s2_valid_q <= 1'b0;
-      s2_idx_q <= '0;
-      s2_rc_q <= '0;
-      s2_class_q <= '0;
-      s2_elig_q <= 1'b0;
-      best_valid_q <= 1'b0;
-      best_idx_q <= '0;
-      best_rc_q <= '0;
-      best_class_q <= '0;
-      best_row_q <= '0;
-    end else if (clear) begin
-      scan_run_q   <= 1'b0;
-      s1_valid_q   <= 1'b0;
-      s2_valid_q   <= 1'b0;
-      best_valid_q <= 1'b0;
-    end else if (scan_start) begin
-      scan_run_q   <= fill_q != '0;
-      scan_ptr_q   <= '0;
-      best_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= scan_run_q;
-      s1_idx_q   <= scan_ptr_q;
-      if (scan_run_q) begin
-        scan_ptr_q <= scan_ptr_q + 1'b1;
-        if (FillW'(scan_ptr_q) + 1'b1 == fill_q) scan_run_q <= 1'b0;
-      end
-      s2_valid_q <= s1_valid_q;
-      s2_idx_q   <= s1_idx_q;
-      s2_rc_q    <= s1_rc;
-      s2_class_q <= s1_class;
-      s2_elig_q  <= s1_valid_q && s1_elig;
-      if (s2_valid_q && s2_better) begin
-        best_valid_q <= 1'b1;
-        best_idx_q   <= s2_idx_q;
-        best_rc_q    <= s2_rc_q;
-        best_class_q <= s2_class_q;
-        best_row_q   <= s2_row;
-      end
-    end
-  end
-
-  // IO CHOICE
-  // From the uncovered row counts per IO: the lowest must-repair IO, then the scheme's IO (RM the
-  // lowest IO of the largest count, ESP the lowest IO of two or more).
-  io_vec_t col_avail;
-  io_vec_t col_ge;
-  io_vec_t col_force_pred;
-  io_vec_t col_pred;
-  count_t col_max;
-  count_t col_max_q;
-  logic col_force_found_q;
-  logic [IoIdxW-1:0] col_force_idx_q;
-  logic col_found_q;
-  logic [IoIdxW-1:0] col_idx_q;
-
-  always_comb begin
-    col_avail = ~col_sel_q;
-    col_max   = '0;
-    col_ge    = '0;
-    for (int t = 1; t <= int'(R); t++) begin
-      for (int i = 0; i < int'(IoW); i++) col_ge[i] = col_avail[i] && (int'(io_count_q[i]) >= t);
-      if (col_ge != '0) col_max = count_t'(t);
-    end
-    for (int i = 0; i < int'(IoW); i++) begin
-      col_force_pred[i] = col_avail[i] && (count_t'(io_count_q[i]) > rows_left);
-      if (RepairMost) begin
-        col_pred[i] = col_avail[i] && (col_max_q != '0) && (count_t'(io_count_q[i]) == col_max_q);
-      end else begin
-        col_pred[i] = col_avail[i] && (count_t'(io_count_q[i]) >= count_t'(2));
-      end
-    end
-  end
-
-  // SPARE ROW BINDING
-  // Spare rows are weighed one per cycle: the fewest faulty IOs not taken out, lower index on a tie.
-  logic [SpareIdxW-1:0] eval_idx_q;
-  logic eval_last;
-  io_vec_t eval_vec;
-  logic min_valid_q;
-  logic [SpareIdxW-1:0] min_idx_q;
-  count_t min_count_q;
-  io_vec_t min_vec;
-  logic bind_fits;
-  logic spare_row_clean;
-  logic [1:0] min_slot;
-
-  assign min_slot = 2'(min_idx_q);
-
-  always_comb begin
-    eval_vec = '0;
-    min_vec  = '0;
-    for (int k = 0; k < int'(R); k++) begin
-      if (eval_idx_q == SpareIdxW'(k)) eval_vec = spare_vec_q[k] & ~col_sel_q;
-      if (min_idx_q == SpareIdxW'(k)) min_vec = spare_vec_q[k];
-    end
-    eval_last = int'(eval_idx_q) + 1 >= int'(R);
-    bind_fits = min_valid_q && (min_count_q <= cols_left);
-
-    spare_row_clean = 1'b1;
-    for (int k = 0; k < int'(R); k++) begin
-      if (spare_assigned_q[k] && ((spare_vec_q[k] & data_mask_q) != '0)) spare_row_clean = 1'b0;
-    end
-  end
-
-  // DATA IOS
-  // Data bit i uses the i-th IO not listed, so spare IO j carries data when more than j listed
-  // IOs lie below it.
-  io_vec_t data_mask;
-  logic [2:0] listed_below;
-
-  always_comb begin
-    data_mask = ~col_sel_q;
-    listed_below = '0;
-    for (int j = 0; j < int'(C); j++) begin
-      listed_below = '0;
-      for (int k = 0; k < int'(C); k++) begin
-        if (result_q.col_valid[k] && (int'(result_q.col[k]) < int'(W) + j)) begin
-          listed_below = listed_below + 1'b1;
-        end
-      end
-      if (int'(listed_below) <= j) data_mask[int'(W)+j] = 1'b0;
-    end
-  end
-
-  // ALLOCATION SEQUENCE
-  logic drained;
-  logic prep_fail;
-  count_t init_col_count;
-  logic take_row;
-  logic take_col;
-  logic [IoIdxW-1:0] take_col_idx;
-  logic fail_now;
-
-  assign drained = !in_valid_q && !sc_valid_q && !lk_valid_q;
-  assign init_col_count = shared_count;
-  assign prep_fail = overflow_q || (init_col_count > count_t'(C)) ||
-      (reserved_rows_q > count_t'(R));
-
-  always_comb begin
-    state_d = state_q;
-    take_row = 1'b0;
-    take_col = 1'b0;
-    take_col_idx = col_idx_q;
-    fail_now = 1'b0;
-    case (state_q)
-      S_RUN: if (analyse) state_d = S_DRAIN;
-      S_DRAIN: if (drained) state_d = S_PREP;
-      S_PREP: state_d = prep_fail ? S_FINISH : S_INIT;
-      S_INIT: if (scan_done) state_d = S_SCAN;
-      S_SCAN: if (scan_done) state_d = S_COL_MAX;
-      S_COL_MAX: state_d = S_COL_PICK;
-      S_COL_PICK: state_d = S_DECIDE;
-      S_DECIDE: begin
-        if (!best_valid_q) begin
-          state_d = S_BIND_SCAN;
-        end else if (best_class_q == 2'd3) begin
-          // Must-repair row
-          take_row = rows_left != '0;
-          fail_now = rows_left == '0;
-          state_d  = (rows_left != '0) ? S_ROW_READ : S_FINISH;
-        end else if (col_force_found_q) begin
-          // Must-repair IO
-          take_col = cols_left != '0;
-          take_col_idx = col_force_idx_q;
-          fail_now = cols_left == '0;
-          state_d = (cols_left != '0) ? S_SCAN : S_FINISH;
-        end else if (rows_left == '0 || cols_left == '0) begin
-          // Unreachable once must-repair has settled, kept as a safe end
-          fail_now = 1'b1;
-          state_d  = S_FINISH;
-        end else if (RepairMost) begin
-          if (col_found_q && (col_max_q > best_rc_q)) begin
-            take_col = 1'b1;
-            state_d  = S_SCAN;
-          end else begin
-            take_row = 1'b1;
-            state_d  = S_ROW_READ;
-          end
-        end else if (best_class_q == 2'd2) begin
-          take_row = 1'b1;
-          state_d  = S_ROW_READ;
-        end else if (col_found_q) begin
-          take_col = 1'b1;
-          state_d  = S_SCAN;
-        end else if (rows_left >= cols_left) begin
-          // Single fault on a spare row
-          take_row = 1'b1;
-          state_d  = S_ROW_READ;
-        end else begin
-          state_d = S_SPLIT_READ;
-        end
-      end
-      S_ROW_READ: state_d = S_ROW_SUB;
-      S_ROW_SUB: state_d = S_SCAN;
-      S_SPLIT_READ: state_d = S_SPLIT_PICK;
-      S_SPLIT_PICK: begin
-        // Single fault on a column entry: its IO is the only uncovered one of the row
-        take_col = shared_first[IoIdxW];
-        take_col_idx = shared_first[IoIdxW-1:0];
-        fail_now = !shared_first[IoIdxW];
-        state_d = shared_first[IoIdxW] ? S_SCAN : S_FINISH;
-      end
-      S_BIND_SCAN: if (scan_done) state_d = best_valid_q ? S_BIND_EVAL : S_LIST;
-      S_BIND_EVAL: if (eval_last) state_d = S_BIND_ROW;
-      S_BIND_ROW: begin
-        fail_now = !bind_fits;
-        state_d  = bind_fits ? S_BIND_SCAN : S_FINISH;
-      end
-      S_LIST: if (!shared_first[IoIdxW]) state_d = S_MASK;
-      S_MASK: state_d = S_CHECK_SCAN;
-      S_CHECK_SCAN: if (scan_done) state_d = S_FINISH;
-      S_FINISH: state_d = S_DONE;
-      default: ;
-    endcase
-    scan_start = (state_d != state_q) && ((state_d == S_INIT) || (state_d == S_SCAN) ||
-        (state_d == S_BIND_SCAN) || (state_d == S_CHECK_SCAN));
-  end
-
-  // RAM read port: the lookup during the run, the scans and single reads afterwards
-  always_comb begin
-    if (state_q == S_RUN || state_q == S_DRAIN) begin
-      vec_rd_en  = sc_valid_q && !sc_spare_q && hit_found;
-      vec_rd_idx = hit_idx;
-    end else if (state_q == S_ROW_READ || state_q == S_SPLIT_READ) begin
-      vec_rd_en  = 1'b1;
-      vec_rd_idx = best_idx_q;
-    end else begin
-      vec_rd_en  = scan_run_q;
-      vec_rd_idx = scan_ptr_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= S_RUN;
-      row_sel_q <= '0;
-      col_sel_q <= '0;
-      row_bound_q <= '0;
-      row_count_q <= '0;
-      col_count_q <= '0;
-      col_max_q <= '0;
-      col_force_found_q <= 1'b0;
-      col_force_idx_q <= '0;
-      col_found_q <= 1'b0;
-      col_idx_q <= '0;
-      spare_assigned_q <= '0;
-      eval_idx_q <= '0;
-      min_valid_q <= 1'b0;
-      min_idx_q <= '0;
-      min_count_q <= '0;
-      data_mask_q <= '0;
-      list_mask_q <= '0;
-      list_count_q <= '0;
-      alloc_fail_q <= 1'b0;
-      result_valid_q <= 1'b0;
-      repairable_q <= 1'b0;
-      result_q <= '0;
-    end else if (clear) begin
-      state_q <= S_RUN;
-      row_sel_q <= '0;
-      col_sel_q <= '0;
-      row_bound_q <= '0;
-      row_count_q <= '0;
-      col_count_q <= '0;
-      spare_assigned_q <= '0;
-      data_mask_q <= '0;
-      list_mask_q <= '0;
-      list_count_q <= '0;
-      alloc_fail_q <= 1'b0;
-      result_valid_q <= 1'b0;
-      repairable_q <= 1'b0;
-      result_q <= '0;
-    end else begin
-      state_q <= state_d;
-      if (take_row) begin
-        row_sel_q[best_idx_q] <= 1'b1;
-        row_count_q <= row_count_q + 1'b1;
-      end
-      if (take_col) begin
-        col_sel_q[take_col_idx] <= 1'b1;
-        col_count_q <= col_count_q + 1'b1;
-      end
-      if (fail_now) alloc_fail_q <= 1'b1;
-
-      case (state_q)
-        S_PREP: begin
-          row_sel_q <= entry_reserved_q;
-          col_sel_q <= col_reserved_q;
-          row_count_q <= reserved_rows_q;
-          col_count_q <= init_col_count;
-          alloc_fail_q <= prep_fail;
-        end
-        S_COL_MAX: begin
-          col_max_q <= col_max;
-          col_force_found_q <= shared_first[IoIdxW];
-          col_force_idx_q <= shared_first[IoIdxW-1:0];
-        end
-        S_COL_PICK: begin
-          col_found_q <= shared_first[IoIdxW];
-          col_idx_q   <= shared_first[IoIdxW-1:0];
-        end
-        S_BIND_SCAN: begin
-          eval_idx_q  <= '0;
-          min_valid_q <= 1'b0;
-        end
-        S_BIND_EVAL: begin
-          if (!spare_assigned_q[eval_idx_q] && (!min_valid_q || (shared_count < min_count_q))) begin
-            min_valid_q <= 1'b1;
-            min_idx_q   <= eval_idx_q;
-            min_count_q <= shared_count;
-          end
-          eval_idx_q <= eval_idx_q + 1'b1;
-        end
-        S_BIND_ROW: begin
-          if (bind_fits) begin
-            spare_assigned_q[min_idx_q] <= 1'b1;
-            result_q.row_valid[min_slot] <= 1'b1;
-            result_q.row[min_slot] <= MAX_ROW_W'(best_row_q);
-            row_bound_q[best_idx_q] <= 1'b1;
-            col_sel_q <= col_sel_q | min_vec;
-            col_count_q <= col_count_q + min_count_q;
-          end
-        end
-        S_LIST: begin
-          if (shared_first[IoIdxW]) begin
-            list_mask_q[shared_first[IoIdxW-1:0]] <= 1'b0;
-            result_q.col_valid[list_count_q[1:0]] <= 1'b1;
-            result_q.col[list_count_q[1:0]] <= IO_IDX_W'(shared_first[IoIdxW-1:0]);
-            list_count_q <= list_count_q + 1'b1;
-          end
-        end
-        S_MASK:  data_mask_q <= data_mask;
-        S_FINISH: begin
-          result_valid_q <= 1'b1;
-          repairable_q   <= !alloc_fail_q && spare_row_clean;
-        end
-        default: ;
-      endcase
-      if (state_q == S_BIND_SCAN && state_d == S_LIST) list_mask_q <= col_sel_q;
-
-      // Coverage check
-      if (s1_valid_q && scan_mode == SCAN_CHECK && !s1_sel && ((vec_rd_data & data_mask_q) != '0))
-      begin
-        alloc_fail_q <= 1'b1;
-      end
-    end
-  end
-
-  // IO COUNTS
-  // During the run they count stored rows per IO. Allocation turns them into uncovered rows per
-  // IO by taking out every row given a spare.
-  io_vec_t count_sub;
-
-  always_comb begin
-    count_sub = '0;
-    if (scan_mode == SCAN_SUB && s1_valid_q && s1_sel) count_sub = s1_uncovered;
-    if (state_q == S_ROW_SUB) count_sub = vec_rd_data & ~col_sel_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      io_count_q <= '0;
-    end else if (clear) begin
-      io_count_q <= '0;
-    end else begin
-      for (int i = 0; i < int'(IoW); i++) begin
-        if (upd_store && upd_keep[i]) io_count_q[i] <= io_count_q[i] + 1'b1;
-        else if (count_sub[i]) io_count_q[i] <= io_count_q[i] - 1'b1;
-      end
-    end
-  end
-
-  // TABLE UPDATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid_q <= '0;
-      entry_row_q <= '0;
-      entry_reserved_q <= '0;
-      fill_q <= '0;
-      col_reserved_q <= '0;
-      spare_vec_q <= '0;
-      overflow_q <= 1'b0;
-      reserved_rows_q <= '0;
-    end else if (clear) begin
-      reserved_rows_q <= '0;
-      entry_valid_q <= '0;
-      entry_reserved_q <= '0;
-      fill_q <= '0;
-      col_reserved_q <= '0;
-      spare_vec_q <= '0;
-      overflow_q <= 1'b0;
-    end else begin
-      if (upd_alloc) begin
-        entry_valid_q[upd_wr_idx] <= 1'b1;
-        entry_row_q[upd_wr_idx] <= lk_row_q;
-        fill_q <= fill_q + 1'b1;
-      end
-      if (upd_write && upd_row_trip) begin
-        entry_reserved_q[upd_wr_idx] <= 1'b1;
-        if (reserved_rows_q <= count_t'(R)) reserved_rows_q <= reserved_rows_q + 1'b1;
-      end
-      if (upd_need && upd_full) overflow_q <= 1'b1;
-      if (upd_live) col_reserved_q <= col_reserved_q | upd_trip;
-      if (R > 0 && lk_valid_q && lk_spare_q) begin
-        spare_vec_q[lk_spare_idx_q] <= spare_vec_q[lk_spare_idx_q] | lk_bits_q;
-      end
-    end
-  end
-
-  // SHARED COUNTER AND ENCODER
-  io_vec_t count_in;
-  io_vec_t first_in;
-
-  always_comb begin
-    case (state_q)
-      S_RUN, S_DRAIN: count_in = upd_vec;
-      S_PREP: count_in = col_reserved_q;
-      S_BIND_EVAL: count_in = eval_vec;
-      default: count_in = s1_uncovered;
-    endcase
-    case (state_q)
-      S_COL_MAX: first_in = col_force_pred;
-      S_SPLIT_PICK: first_in = vec_rd_data & ~col_sel_q;
-      S_LIST: first_in = list_mask_q;
-      default: first_in = col_pred;
-    endcase
-    shared_count = count_sat(count_in);
-    shared_first = first_set(first_in);
-  end
+  // COVERAGE CHECK
+  amb_bira_check #(
+      .SHAPE(SHAPE)
+  ) u_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .list_start    (list_start),
+      .list_phase    (list_phase),
+      .mask_phase    (mask_phase),
+      .check_sample  (check_sample),
+      .col_sel       (col_sel),
+      .col_count     (col_count),
+      .spare_assigned(spare_assigned),
+      .spare_vec     (spare_vec_q),
+      .vec_rd_data   (vec_rd_data),
+      .list_mask     (list_mask),
+      .first_pick    (first_pick),
+      .check_pass    (check_pass),
+      .col_valid     (col_valid),
+      .col           (col)
+  );
 
   // OUTPUTS
-  assign busy = analyse || !drained || !(state_q == S_RUN || state_q == S_DONE);
+  amb_repair_t result_q;
+
+  always_comb begin
+    result_q = '0;
+    result_q.row_valid = row_valid;
+    result_q.row = row;
+    result_q.col_valid = col_valid;
+    result_q.col = col;
+  end
+
+  assign busy = analyse || !drained || !idle;
   assign result_valid = result_valid_q;
   assign repairable = result_valid_q && repairable_q;
   assign overflow = result_valid_q && overflow_q;
@@ -872,26 +186,11 @@ module amb_bira_rowcol
   // ASSERTIONS
   // The reset also disables the assertions, which the linter counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  a_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fill_q) <= Entries);
-  // A fail may come with analyse, never after it
-  a_fail_during_run :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> state_q == S_RUN || clear);
-  a_scan_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> vec_rd_valid);
   a_result_idle :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid_q |-> !busy || analyse);
-  a_spares_in_range :
+  a_result_covers_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q != S_RUN && !alloc_fail_q |-> row_count_q <= count_t'(R) &&
-      col_count_q <= count_t'(C));
-  a_list_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_MASK |-> list_count_q == col_count_q);
-  a_alloc_fills_run :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_alloc |-> !upd_exists && lk_valid_q);
-  a_scan_in_table :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_run_q |-> FillW'(scan_ptr_q) < fill_q);
+      result_valid_q && repairable_q |-> !overflow_q && check_pass);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

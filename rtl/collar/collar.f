@@ -7,6 +7,9 @@ amb_transparent.sv
 amb_collar_port.sv
 amb_compare.sv
 amb_fail_capture.sv
+amb_bira_table.sv
+amb_bira_alloc.sv
+amb_bira_check.sv
 amb_bira_rowcol.sv
 amb_bira.sv
 amb_collar.sv

@@ -12,7 +12,8 @@ mkdir -p "$out"
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --build-jobs "$jobs" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --top-module tb_amb_bira \
   -Mdir "$out/obj" -o tb -F "$rtl/pkg/pkg.f" "$rtl/common/amb_ram_1r1w.sv" \
-  "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_bira_rowcol.sv" "$rtl/collar/amb_bira.sv" \
+  "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_bira_table.sv" "$rtl/collar/amb_bira_alloc.sv" \
+  "$rtl/collar/amb_bira_check.sv" "$rtl/collar/amb_bira_rowcol.sv" "$rtl/collar/amb_bira.sv" \
   "$here/tb_amb_bira_harness.sv" "$here/tb_amb_bira.sv" >"$out/build.log" 2>&1; then
   echo "FAIL tb_amb_bira: $(grep -m1 -E '%Error|error:' "$out/build.log")"
   exit 1

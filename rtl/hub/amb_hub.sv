@@ -174,6 +174,8 @@ module amb_hub
   logic fuse_programmed;
   logic [31:0] fuse_cycles;
   logic evt_fuse_err;
+  logic fuse_verify_valid;
+  logic [FUSE_ADDR_W-1:0] fuse_verify_addr;
   logic cmd_online_start;
   logic cmd_online_stop;
   logic [15:0] online_rate;
@@ -377,32 +379,34 @@ module amb_hub
   amb_repair_ctrl #(
       .CFG(CFG)
   ) u_repair_ctrl (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .cmd_apply      (cmd_repair_apply),
-      .cmd_program    (cmd_fuse_program),
-      .cmd_load       (cmd_fuse_load),
-      .busy           (fuse_busy),
-      .load_done      (fuse_done),
-      .fuse_state     (fuse_state),
-      .fuse_err       (fuse_err),
-      .fuse_records   (fuse_records),
-      .fuse_programmed(fuse_programmed),
-      .load_cycles    (fuse_cycles),
-      .evt_fuse_err   (evt_fuse_err),
-      .chain_shift    (chain_shift),
-      .chain_in       (chain_in),
-      .chain_out_valid(rsp[N-1].chain_out_valid),
-      .chain_out      (rsp[N-1].chain_out),
-      .chain_capture  (chain_capture),
-      .chain_apply    (chain_apply),
-      .fuse_req_valid (fuse_req_valid),
-      .fuse_req_ready (fuse_req_ready),
-      .fuse_req_write (fuse_req_write),
-      .fuse_req_addr  (fuse_req_addr),
-      .fuse_req_wdata (fuse_req_wdata),
-      .fuse_rsp_valid (fuse_rsp_valid),
-      .fuse_rsp_rdata (fuse_rsp_rdata)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .cmd_apply        (cmd_repair_apply),
+      .cmd_program      (cmd_fuse_program),
+      .cmd_load         (cmd_fuse_load),
+      .busy             (fuse_busy),
+      .load_done        (fuse_done),
+      .fuse_state       (fuse_state),
+      .fuse_err         (fuse_err),
+      .fuse_records     (fuse_records),
+      .fuse_programmed  (fuse_programmed),
+      .load_cycles      (fuse_cycles),
+      .evt_fuse_err     (evt_fuse_err),
+      .fuse_verify_valid(fuse_verify_valid),
+      .fuse_verify_addr (fuse_verify_addr),
+      .chain_shift      (chain_shift),
+      .chain_in         (chain_in),
+      .chain_out_valid  (rsp[N-1].chain_out_valid),
+      .chain_out        (rsp[N-1].chain_out),
+      .chain_capture    (chain_capture),
+      .chain_apply      (chain_apply),
+      .fuse_req_valid   (fuse_req_valid),
+      .fuse_req_ready   (fuse_req_ready),
+      .fuse_req_write   (fuse_req_write),
+      .fuse_req_addr    (fuse_req_addr),
+      .fuse_req_wdata   (fuse_req_wdata),
+      .fuse_rsp_valid   (fuse_rsp_valid),
+      .fuse_rsp_rdata   (fuse_rsp_rdata)
   );
 
   // Analysis results per collar, levels until the collar's next raw-mode run

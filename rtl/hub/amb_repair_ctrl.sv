@@ -19,6 +19,8 @@ module amb_repair_ctrl
     output logic                               fuse_programmed,
     output logic            [            31:0] load_cycles,
     output logic                               evt_fuse_err,
+    output logic                               fuse_verify_valid,
+    output logic            [ FUSE_ADDR_W-1:0] fuse_verify_addr,
     // Chain
     output logic                               chain_shift,
     output logic                               chain_in,
@@ -39,15 +41,10 @@ module amb_repair_ctrl
   localparam int Entries = int'(cfg_entries(CFG));
   localparam int ChainW = int'(cfg_chain_w(CFG));
   localparam int EntrySlots = (Entries > 0) ? Entries : 1;
-  localparam int MaxRecords = (Entries < int'(FUSE_WORDS) - 2) ? Entries : int'(FUSE_WORDS) - 2;
   localparam int unsigned FuseDepth = 4;  // fuse requests in flight
   localparam int unsigned BitDepth = 32;  // chain bits circulating while programming
-  localparam int unsigned BitPtrW = clog2u(BitDepth);
   localparam int unsigned EntryCntW = FUSE_ENTRY_W + 1;
   localparam int unsigned ChainCntW = clog2u(int'(ChainW) + BitDepth + 1) + 1;
-  localparam int unsigned WordCntW = FUSE_ADDR_W + 1;
-  localparam int unsigned ValueIdxW = clog2u(FUSE_REC_VALUE_W);
-  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
 
   // ENTRY WIDTH TABLE
   // Value width of every chain entry in stream order: collar N-1 first, then rows, columns and
@@ -98,32 +95,44 @@ module amb_repair_ctrl
     OP_APPLY   = 2'd3
   } op_e;
 
-  typedef enum logic [3:0] {
-    PH_CAPTURE   = 4'd0,
-    PH_ROTATE    = 4'd1,
-    PH_CRC_CALC  = 4'd2,
-    PH_CRC_WRITE = 4'd3,
-    PH_FLUSH     = 4'd4,
-    PH_VERIFY    = 4'd5,
-    PH_HEAD_WR   = 4'd6,
-    PH_HEAD_RD   = 4'd7,
-    PH_FINISH    = 4'd8,
-    PH_APPLY     = 4'd9
-  } phase_e;
-
-  op_e op_q;
-  phase_e phase_q;
+  op_e  op_q;
   logic start_load;
   logic start_program;
   logic start_apply;
+  logic load_active;
+  logic program_active;
   logic load_end;
   logic program_end;
-  logic program_active;
-  logic program_op_valid;
+  logic apply_end;
+  logic apply_step_q;
 
   assign start_load = (op_q == OP_IDLE) && cmd_load;
   assign start_program = (op_q == OP_IDLE) && cmd_program && !cmd_load;
   assign start_apply = (op_q == OP_IDLE) && cmd_apply && !cmd_load && !cmd_program;
+  assign load_active = op_q == OP_LOAD;
+  assign program_active = op_q == OP_PROGRAM;
+  assign apply_end = (op_q == OP_APPLY) && apply_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q <= OP_LOAD;
+    end else if (start_load) begin
+      op_q <= OP_LOAD;
+    end else if (start_program) begin
+      op_q <= OP_PROGRAM;
+    end else if (start_apply) begin
+      op_q <= OP_APPLY;
+    end else if (load_end || program_end || apply_end) begin
+      op_q <= OP_IDLE;
+    end
+  end
+
+  // Apply: capture, then apply one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) apply_step_q <= 1'b0;
+    else if (start_apply) apply_step_q <= 1'b0;
+    else if (op_q == OP_APPLY) apply_step_q <= 1'b1;
+  end
 
   // FUSE PORT
   logic op_valid;
@@ -135,6 +144,20 @@ module amb_repair_ctrl
   logic rd_pop;
   logic [31:0] rd_data;
   logic fuse_idle;
+  logic load_read;
+  logic [FUSE_ADDR_W-1:0] load_read_addr;
+  logic load_pop;
+  logic program_op_valid;
+  logic program_op_write;
+  logic [FUSE_ADDR_W-1:0] program_op_addr;
+  logic [31:0] program_op_wdata;
+  logic program_pop;
+
+  assign op_valid = program_op_valid || load_read;
+  assign op_write = program_op_write;
+  assign op_addr  = program_op_valid ? program_op_addr : load_read_addr;
+  assign op_wdata = program_op_wdata;
+  assign rd_pop   = load_pop || program_pop;
 
   amb_fuse_ctrl #(
       .DEPTH(FuseDepth)
@@ -167,7 +190,14 @@ module amb_repair_ctrl
   logic [ChainCntW-1:0] received_q;
   logic drained;
   logic chain_restart;
+  logic load_expand;
+  logic load_bit;
+  logic feed;
+  logic filler;
+  logic program_bit;
 
+  assign push = load_expand || feed || filler;
+  assign push_bit = load_active ? load_bit : program_bit;
   assign drained = pushed_q == received_q;
   assign chain_restart = start_load || start_program;
 
@@ -200,6 +230,7 @@ module amb_repair_ctrl
   logic entry_last_bit;
   logic walk_done;
 
+  assign entry_step = load_expand || feed;
   assign entry_last_bit = bit_q == width_q;
   assign walk_done = int'(entry_q) >= Entries;
 
@@ -223,575 +254,98 @@ module amb_repair_ctrl
     end
   end
 
-  // CRC
-  logic [31:0] crc_q;  // load: image CRC; programming: record part from zero
-  logic [31:0] crc_data;
-  logic [31:0] crc_next;
-  logic [31:0] head_crc_q;  // programming: header part, then the image CRC
-  logic [31:0] head_crc_next;
-
-  amb_crc32 u_crc (
-      .crc_in (crc_q),
-      .data   (crc_data),
-      .crc_out(crc_next)
-  );
-
-  amb_crc32 u_head_crc (
-      .crc_in (head_crc_q),
-      .data   ('0),
-      .crc_out(head_crc_next)
-  );
-
   // LOAD
-  logic load_active;
-  logic [WordCntW-1:0] load_rd_addr_q;  // next word to read
-  logic [WordCntW-1:0] load_word_q;  // next word to take from the read buffer
-  logic load_head_ok_q;
-  logic load_stop_q;  // blank, corrupt or finished: take no more words
-  logic load_crc_ok_q;
-  logic load_applied_q;
-  logic [WordCntW-1:0] load_count_q;  // record count of the header
-  logic [WordCntW-1:0] load_taken_q;  // records taken so far
-  logic [EntryCntW-1:0] load_prev_q;  // entry index of the last record
-  logic load_rec_valid_q;
-  logic [EntryCntW-1:0] load_rec_entry_q;
-  logic [FUSE_REC_VALUE_W-1:0] load_rec_value_q;
-  logic load_hit_q;
-  logic load_blank_q;
-  amb_fuse_err_e load_err_q;
-  logic [WordCntW-1:0] load_limit;
-  logic load_read;
-  logic load_take;
-  logic load_take_head;
-  logic load_take_record;
-  logic load_take_crc;
-  logic load_expand;
-  logic load_hit;
-  logic load_bit;
-  logic [EntryCntW-1:0] rec_entry;
-  logic [FUSE_REC_VALUE_W-1:0] rec_value;
-  logic [4:0] rec_width;
-  logic rec_value_fits;
-  amb_fuse_err_e head_err;
-  amb_fuse_err_e rec_err;
-  logic head_blank;
-
-  assign load_active = op_q == OP_LOAD;
-
-  // Reads run ahead of the records. Before the header is known they stop at the largest image.
-  assign load_limit  = load_head_ok_q ? load_count_q + 1'b1 : WordCntW'(MaxRecords + 1);
-  assign load_read   = load_active && !load_stop_q && (load_rd_addr_q <= load_limit);
-
-  // Header check
-  always_comb begin
-    head_blank = rd_data == '0;
-    head_err   = FUSE_ERR_NONE;
-    if (!head_blank && (rd_data[31:16] != FUSE_MAGIC)) head_err = FUSE_ERR_HEADER;
-    else if (!head_blank && (int'(rd_data[15:0]) > MaxRecords)) head_err = FUSE_ERR_COUNT;
-  end
-
-  // Record check
-  assign rec_entry = EntryCntW'(rd_data[FUSE_REC_ENTRY+:FUSE_ENTRY_W]);
-  assign rec_value = rd_data[FUSE_REC_VALUE_W-1:0];
-  assign rec_width = width_of(rec_entry);
-  assign rec_value_fits = (32'(rec_value) >> rec_width) == '0;
-
-  always_comb begin
-    rec_err = FUSE_ERR_NONE;
-    if (rd_data[31:FUSE_REC_ENTRY+FUSE_ENTRY_W] != '0) rec_err = FUSE_ERR_RECORD;
-    else if ((load_taken_q != '0) && (rec_entry <= load_prev_q)) rec_err = FUSE_ERR_ORDER;
-    else if ((int'(rec_entry) >= Entries) || !rec_value_fits) rec_err = FUSE_ERR_RECORD;
-  end
-
-  // Words leave the buffer in order: header, records as the walk needs them, CRC, then any read
-  // made past the image.
-  assign load_take_head = !load_stop_q && (load_word_q == '0);
-  assign load_take_record = !load_stop_q && load_head_ok_q && (load_word_q != '0) &&
-      (load_word_q <= load_count_q) && !load_rec_valid_q;
-  assign load_take_crc = !load_stop_q && load_head_ok_q && (load_word_q == load_count_q + 1'b1);
-  assign load_take = load_active && rd_valid &&
-      (load_stop_q || load_take_head || load_take_record || load_take_crc ||
-       (load_word_q > load_count_q + 1'b1));
-
-  // Expansion: the valid bit waits for the next record unless every record has been used.
-  assign load_hit = load_rec_valid_q && (load_rec_entry_q == entry_q);
-  assign load_expand = load_active && load_head_ok_q && !load_stop_q && !walk_done &&
-      ((bit_q != '0) || load_rec_valid_q || (load_taken_q == load_count_q));
-  assign load_bit = (bit_q == '0) ? load_hit : (load_hit_q && load_rec_value_q[ValueIdxW'(bit_q-1'b1)]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_rd_addr_q <= '0;
-      load_word_q <= '0;
-      load_head_ok_q <= 1'b0;
-      load_stop_q <= 1'b0;
-      load_crc_ok_q <= 1'b0;
-      load_count_q <= '0;
-      load_taken_q <= '0;
-      load_prev_q <= '0;
-      load_rec_valid_q <= 1'b0;
-      load_rec_entry_q <= '0;
-      load_rec_value_q <= '0;
-      load_hit_q <= 1'b0;
-      load_blank_q <= 1'b0;
-      load_err_q <= FUSE_ERR_NONE;
-    end else if (start_load) begin
-      load_rd_addr_q <= '0;
-      load_word_q <= '0;
-      load_head_ok_q <= 1'b0;
-      load_stop_q <= 1'b0;
-      load_crc_ok_q <= 1'b0;
-      load_count_q <= '0;
-      load_taken_q <= '0;
-      load_prev_q <= '0;
-      load_rec_valid_q <= 1'b0;
-      load_hit_q <= 1'b0;
-      load_blank_q <= 1'b0;
-      load_err_q <= FUSE_ERR_NONE;
-    end else begin
-      if (load_read && op_ready && !program_op_valid) load_rd_addr_q <= load_rd_addr_q + 1'b1;
-
-      if (load_take) begin
-        load_word_q <= load_word_q + 1'b1;
-        if (load_take_head) begin
-          if (head_blank) begin
-            load_blank_q <= 1'b1;
-            load_stop_q  <= 1'b1;
-          end else if (head_err != FUSE_ERR_NONE) begin
-            load_err_q  <= head_err;
-            load_stop_q <= 1'b1;
-          end else begin
-            load_head_ok_q <= 1'b1;
-            load_count_q   <= WordCntW'(rd_data[15:0]);
-          end
-        end else if (load_take_record) begin
-          if (rec_err != FUSE_ERR_NONE) begin
-            load_err_q  <= rec_err;
-            load_stop_q <= 1'b1;
-          end else begin
-            load_taken_q <= load_taken_q + 1'b1;
-            load_prev_q <= rec_entry;
-            load_rec_valid_q <= 1'b1;
-            load_rec_entry_q <= rec_entry;
-            load_rec_value_q <= rec_value;
-          end
-        end else if (load_take_crc) begin
-          if (rd_data == ~crc_q) begin
-            load_crc_ok_q <= 1'b1;
-          end else begin
-            load_err_q  <= FUSE_ERR_CRC;
-            load_stop_q <= 1'b1;
-          end
-        end
-      end
-
-      if (load_expand) begin
-        if (bit_q == '0) load_hit_q <= load_hit;
-        if (entry_last_bit && ((bit_q == '0) ? load_hit : load_hit_q)) load_rec_valid_q <= 1'b0;
-      end
-
-      if (load_end) load_stop_q <= 1'b1;
-    end
-  end
-
-  // The apply waits for the CRC, every entry pushed and the chain drained.
   logic load_apply;
-  assign load_apply = load_active && !load_stop_q && !load_applied_q && load_crc_ok_q &&
-      walk_done && drained && !chain_shift;
+  logic load_blank;
+  amb_fuse_err_e load_err;
+  logic [FUSE_ENTRY_W-1:0] load_records;
+  logic [EntryCntW-1:0] rec_entry;
+  logic [4:0] rec_width;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) load_applied_q <= 1'b0;
-    else if (start_load) load_applied_q <= 1'b0;
-    else if (load_apply) load_applied_q <= 1'b1;
-  end
+  assign rec_width = width_of(rec_entry);
 
-  assign load_end = load_active && fuse_idle && !load_take && !load_read && drained &&
-      !chain_shift && (load_blank_q || (load_err_q != FUSE_ERR_NONE) || load_applied_q) &&
-      !chain_apply;
+  amb_fuse_load #(
+      .CFG(CFG)
+  ) u_load (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start_load),
+      .active     (load_active),
+      .read       (load_read),
+      .read_addr  (load_read_addr),
+      .read_ready (op_ready && !program_op_valid),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .pop        (load_pop),
+      .fuse_idle  (fuse_idle),
+      .entry      (entry_q),
+      .bit_index  (bit_q),
+      .last_bit   (entry_last_bit),
+      .walk_done  (walk_done),
+      .rec_entry  (rec_entry),
+      .rec_width  (rec_width),
+      .expand     (load_expand),
+      .push_bit   (load_bit),
+      .drained    (drained),
+      .chain_shift(chain_shift),
+      .chain_apply(chain_apply),
+      .apply      (load_apply),
+      .done       (load_end),
+      .blank      (load_blank),
+      .err        (load_err),
+      .records    (load_records)
+  );
 
   // PROGRAMMING
-  logic [1:0] capture_count_q;
-  logic [FUSE_ADDR_W:0] check_addr_q;  // next blank-check read
-  logic [2:0] check_pending_q;  // blank-check reads not yet taken as flags
-  logic [FUSE_ADDR_W:0] flag_addr_q;  // word of the next flag
-  logic flag_valid_q;
-  logic flag_set_q;  // the word was not blank
-  logic [FUSE_ADDR_W:0] write_addr_q;
-  logic [WordCntW-1:0] prog_count_q;  // records written
-  logic rec_valid_q;
-  logic [31:0] rec_word_q;
-  logic [FUSE_REC_VALUE_W-1:0] value_acc_q;
-  logic entry_valid_q;
-  amb_fuse_err_e prog_err_q;
-  logic [WordCntW-1:0] step_q;  // CRC steps, then verify reads and words
-  logic [WordCntW-1:0] verify_word_q;
-  logic [31:0] verify_crc_q;
-  logic [31:0] crc_q_verify_next;
-  logic head_read_q;
+  logic program_capture;
+  amb_fuse_err_e program_err;
+  logic [FUSE_ENTRY_W-1:0] program_records;
 
-  assign program_active = op_q == OP_PROGRAM;
-
-  // Circulation: bits leaving collar N-1 queue here and go back into collar 0. Until the first
-  // one returns, up to BitDepth filler bits are pushed to get the ring moving. They come out
-  // last and are dropped, so every segment ends as it started.
-  logic [BitDepth-1:0] ring_q;
-  logic [BitPtrW-1:0] ring_wr_q;
-  logic [BitPtrW-1:0] ring_rd_q;
-  logic [BitPtrW:0] ring_count_q;
-  logic [BitPtrW:0] filler_q;
-  logic [ChainCntW-1:0] fed_q;  // chain bits fed back
-  logic ring_bit;
-  logic ring_pop;
-  logic feed;
-  logic filler;
-  logic rec_done;
-  logic rec_stall;
-  logic rotate_done;
-  logic rotating;
-
-  assign rotating = program_active && (phase_q == PH_ROTATE);
-  assign ring_bit = ring_q[ring_rd_q];
-  assign rec_done = entry_last_bit && ((bit_q == '0) ? ring_bit : entry_valid_q);
-  assign rec_stall = rec_done && rec_valid_q;
-  assign feed = rotating && (ring_count_q != '0) && (int'(fed_q) < ChainW) && !rec_stall;
-  assign ring_pop = feed || (rotating && (ring_count_q != '0) && (int'(fed_q) >= ChainW));
-  assign filler = rotating && (ring_count_q == '0) && (received_q == '0) &&
-      (int'(filler_q) < int'(BitDepth)) && (ChainW > 0);
-  assign rotate_done = (int'(fed_q) >= ChainW) && drained && !chain_shift && (ring_count_q == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_wr_q <= '0;
-      ring_rd_q <= '0;
-      ring_count_q <= '0;
-      filler_q <= '0;
-      fed_q <= '0;
-    end else if (start_program) begin
-      ring_wr_q <= '0;
-      ring_rd_q <= '0;
-      ring_count_q <= '0;
-      filler_q <= '0;
-      fed_q <= '0;
-    end else begin
-      if (program_active && chain_out_valid) ring_wr_q <= ring_wr_q + 1'b1;
-      if (ring_pop) ring_rd_q <= ring_rd_q + 1'b1;
-      ring_count_q <= ring_count_q + (BitPtrW + 1)'(program_active && chain_out_valid) -
-          (BitPtrW + 1)'(ring_pop);
-      if (filler) filler_q <= filler_q + 1'b1;
-      if (feed) fed_q <= fed_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (program_active && chain_out_valid) ring_q[ring_wr_q] <= chain_out;
-  end
-
-  // Compression: a valid entry becomes a record when its last bit passes.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid_q <= 1'b0;
-      value_acc_q   <= '0;
-    end else if (feed) begin
-      if (bit_q == '0) begin
-        entry_valid_q <= ring_bit;
-        value_acc_q   <= '0;
-      end else begin
-        value_acc_q[ValueIdxW'(bit_q-1'b1)] <= ring_bit;
-      end
-    end
-  end
-
-  logic [FUSE_REC_VALUE_W-1:0] rec_value_next;
-
-  always_comb begin
-    rec_value_next = value_acc_q;
-    if (bit_q != '0) rec_value_next[ValueIdxW'(bit_q-1'b1)] = ring_bit;
-    if (bit_q == '0) rec_value_next = '0;
-  end
-
-  // Blank check reads run up to three words ahead of the flags, which leaves a credit for the
-  // write waiting on the oldest flag.
-  logic check_read;
-  logic write_record;
-  logic write_crc;
-  logic write_head;
-  logic read_verify;
-  logic read_head;
-  logic flag_take;
-  logic prog_take;
-  logic prog_fire;
-  logic [31:0] image_crc;
-
-  assign image_crc = ~head_crc_q;
-  assign check_read = program_active && (prog_err_q == FUSE_ERR_NONE) &&
-      ((phase_q == PH_ROTATE) || (phase_q == PH_CRC_CALC) || (phase_q == PH_CRC_WRITE)) &&
-      (check_pending_q < 3'(FuseDepth - 1)) && (int'(check_addr_q) < int'(FUSE_WORDS));
-  assign write_record = program_active && (phase_q == PH_ROTATE) && rec_valid_q && flag_valid_q &&
-      !flag_set_q && (prog_err_q == FUSE_ERR_NONE) && (flag_addr_q == write_addr_q);
-  assign write_crc = program_active && (phase_q == PH_CRC_WRITE) && flag_valid_q && !flag_set_q &&
-      (prog_err_q == FUSE_ERR_NONE) && (flag_addr_q == write_addr_q);
-  assign write_head = program_active && (phase_q == PH_HEAD_WR);
-  assign read_verify = program_active && (phase_q == PH_VERIFY) &&
-      (step_q <= prog_count_q + 1'b1) && (step_q != '0);
-  assign read_head = program_active && (phase_q == PH_HEAD_RD) && !head_read_q;
-
-  always_comb begin
-    program_op_valid = 1'b1;
-    op_write = 1'b0;
-    op_addr = '0;
-    op_wdata = '0;
-    if (write_record) begin
-      op_write = 1'b1;
-      op_addr  = FUSE_ADDR_W'(write_addr_q);
-      op_wdata = rec_word_q;
-    end else if (write_crc) begin
-      op_write = 1'b1;
-      op_addr  = FUSE_ADDR_W'(write_addr_q);
-      op_wdata = image_crc;
-    end else if (write_head) begin
-      op_write = 1'b1;
-      op_addr  = '0;
-      op_wdata = {FUSE_MAGIC, 16'(prog_count_q)};
-    end else if (read_verify) begin
-      op_addr = FUSE_ADDR_W'(step_q);
-    end else if (read_head) begin
-      op_addr = '0;
-    end else if (check_read) begin
-      op_addr = FUSE_ADDR_W'(check_addr_q);
-    end else begin
-      program_op_valid = 1'b0;
-      op_addr = FUSE_ADDR_W'(load_rd_addr_q);
-    end
-  end
-
-  assign op_valid = program_op_valid || load_read;
-  assign prog_fire = program_op_valid && op_ready;
-
-  // Flags are taken one at a time while blank checks run, and every word is dropped in a flush.
-  assign flag_take = program_active && rd_valid && !flag_valid_q &&
-      ((phase_q == PH_ROTATE) || (phase_q == PH_CRC_CALC) || (phase_q == PH_CRC_WRITE));
-  assign prog_take = program_active && rd_valid &&
-      ((phase_q == PH_FLUSH) || (phase_q == PH_VERIFY) || (phase_q == PH_HEAD_RD) ||
-       (phase_q == PH_FINISH));
-  assign rd_pop = load_take || flag_take || prog_take;
-
-  // Verify: the record part of the CRC read back must equal the one written, and the CRC word
-  // must read back exactly.
-  assign crc_data = load_active ? rd_data : rec_word_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crc_q <= CrcInit;
-    end else if (start_load) begin
-      crc_q <= CrcInit;
-    end else if (start_program) begin
-      crc_q <= '0;
-    end else if (load_take && (load_take_head || load_take_record)) begin
-      crc_q <= crc_next;
-    end else if (write_record && op_ready) begin
-      crc_q <= crc_next;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      verify_crc_q <= '0;
-    end else if (program_active && (phase_q == PH_FLUSH)) begin
-      verify_crc_q <= '0;
-    end else if (prog_take && (phase_q == PH_VERIFY) && (verify_word_q <= prog_count_q)) begin
-      verify_crc_q <= crc_q_verify_next;
-    end
-  end
-
-  amb_crc32 u_verify_crc (
-      .crc_in (verify_crc_q),
-      .data   (rd_data),
-      .crc_out(crc_q_verify_next)
+  amb_fuse_program #(
+      .CFG       (CFG),
+      .FUSE_DEPTH(FuseDepth),
+      .RING_DEPTH(BitDepth)
+  ) u_program (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start_program),
+      .active         (program_active),
+      .op_valid       (program_op_valid),
+      .op_ready       (op_ready),
+      .op_write       (program_op_write),
+      .op_addr        (program_op_addr),
+      .op_wdata       (program_op_wdata),
+      .rd_valid       (rd_valid),
+      .rd_data        (rd_data),
+      .pop            (program_pop),
+      .fuse_idle      (fuse_idle),
+      .entry          (entry_q[FUSE_ENTRY_W-1:0]),
+      .bit_index      (bit_q),
+      .last_bit       (entry_last_bit),
+      .capture        (program_capture),
+      .feed           (feed),
+      .filler         (filler),
+      .push_bit       (program_bit),
+      .chain_out_valid(chain_out_valid),
+      .chain_out      (chain_out),
+      .chain_shift    (chain_shift),
+      .drained        (drained),
+      .nothing_back   (received_q == '0),
+      .done           (program_end),
+      .err            (program_err),
+      .records        (program_records),
+      .verify_valid   (fuse_verify_valid),
+      .verify_addr    (fuse_verify_addr)
   );
 
-  // Program sequence
-  logic rec_next_valid;
-  assign rec_next_valid = feed && rec_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_q <= PH_CAPTURE;
-      capture_count_q <= '0;
-      check_addr_q <= '0;
-      check_pending_q <= '0;
-      flag_addr_q <= '0;
-      flag_valid_q <= 1'b0;
-      flag_set_q <= 1'b0;
-      write_addr_q <= '0;
-      prog_count_q <= '0;
-      rec_valid_q <= 1'b0;
-      rec_word_q <= '0;
-      prog_err_q <= FUSE_ERR_NONE;
-      step_q <= '0;
-      verify_word_q <= '0;
-      head_crc_q <= '0;
-      head_read_q <= 1'b0;
-    end else if (start_program) begin
-      phase_q <= PH_CAPTURE;
-      capture_count_q <= '0;
-      check_addr_q <= '0;
-      check_pending_q <= '0;
-      flag_addr_q <= '0;
-      flag_valid_q <= 1'b0;
-      flag_set_q <= 1'b0;
-      write_addr_q <= (FUSE_ADDR_W + 1)'(1);
-      prog_count_q <= '0;
-      rec_valid_q <= 1'b0;
-      prog_err_q <= FUSE_ERR_NONE;
-      step_q <= '0;
-      verify_word_q <= '0;
-      head_read_q <= 1'b0;
-    end else if (start_apply) begin
-      phase_q <= PH_APPLY;
-      capture_count_q <= '0;
-    end else if (op_q == OP_APPLY) begin
-      capture_count_q <= capture_count_q + 1'b1;
-    end else if (program_active) begin
-      // Blank checks
-      if (check_read && prog_fire && !write_record && !write_crc) begin
-        check_addr_q <= check_addr_q + 1'b1;
-      end
-      check_pending_q <= check_pending_q +
-          3'(check_read && prog_fire && !write_record && !write_crc) - 3'(flag_take);
-
-      if (flag_take) begin
-        flag_valid_q <= 1'b1;
-        flag_set_q   <= rd_data != '0;
-      end else if (flag_valid_q && (flag_addr_q == '0)) begin
-        // The header word is only checked here and written last.
-        flag_valid_q <= 1'b0;
-        flag_addr_q  <= flag_addr_q + 1'b1;
-        if (flag_set_q && (prog_err_q == FUSE_ERR_NONE)) prog_err_q <= FUSE_ERR_NOT_BLANK;
-      end else if (flag_valid_q && flag_set_q && (flag_addr_q == write_addr_q) &&
-                   (rec_valid_q || (phase_q == PH_CRC_WRITE)) && (prog_err_q == FUSE_ERR_NONE)) begin
-        flag_valid_q <= 1'b0;
-        prog_err_q   <= FUSE_ERR_NOT_BLANK;
-      end else if ((write_record || write_crc) && op_ready) begin
-        flag_valid_q <= 1'b0;
-        flag_addr_q  <= flag_addr_q + 1'b1;
-      end
-
-      // Records
-      if (write_record && op_ready) begin
-        rec_valid_q  <= 1'b0;
-        write_addr_q <= write_addr_q + 1'b1;
-        prog_count_q <= prog_count_q + 1'b1;
-      end else if (rec_valid_q && (prog_err_q != FUSE_ERR_NONE)) begin
-        rec_valid_q <= 1'b0;
-      end
-      if (rec_next_valid && (prog_err_q == FUSE_ERR_NONE)) begin
-        if (int'(prog_count_q) + int'(rec_valid_q) >= MaxRecords) prog_err_q <= FUSE_ERR_COUNT;
-        else rec_valid_q <= 1'b1;
-        rec_word_q <= {6'b0, FUSE_ENTRY_W'(entry_q), rec_value_next};
-      end
-
-      case (phase_q)
-        PH_CAPTURE: begin
-          capture_count_q <= capture_count_q + 1'b1;
-          if (capture_count_q == 2'd1) phase_q <= PH_ROTATE;
-        end
-        PH_ROTATE: begin
-          if (rotate_done && !rec_valid_q && !rec_next_valid) begin
-            if (prog_err_q != FUSE_ERR_NONE) begin
-              phase_q <= PH_FLUSH;
-            end else begin
-              phase_q <= PH_CRC_CALC;
-              step_q <= '0;
-              head_crc_q <= CrcInit ^ {FUSE_MAGIC, 16'(prog_count_q)};
-            end
-          end
-        end
-        PH_CRC_CALC: begin
-          // The header went in first, so its part of the CRC steps once for every later word.
-          if (step_q == prog_count_q + 1'b1) begin
-            head_crc_q <= head_crc_q ^ crc_q;
-            phase_q <= PH_CRC_WRITE;
-          end else begin
-            head_crc_q <= head_crc_next;
-            step_q <= step_q + 1'b1;
-          end
-        end
-        PH_CRC_WRITE: begin
-          if (write_crc && op_ready) phase_q <= PH_FLUSH;
-          else if (prog_err_q != FUSE_ERR_NONE) phase_q <= PH_FLUSH;
-        end
-        PH_FLUSH: begin
-          if (fuse_idle && !flag_valid_q) begin
-            phase_q <= (prog_err_q != FUSE_ERR_NONE) ? PH_FINISH : PH_VERIFY;
-            step_q <= WordCntW'(1);
-            verify_word_q <= WordCntW'(1);
-          end
-          flag_valid_q <= 1'b0;
-        end
-        PH_VERIFY: begin
-          if (read_verify && prog_fire) step_q <= step_q + 1'b1;
-          if (prog_take) begin
-            verify_word_q <= verify_word_q + 1'b1;
-            if (verify_word_q == prog_count_q + 1'b1) begin
-              if ((rd_data == image_crc) && (verify_crc_q == crc_q)) begin
-                phase_q <= PH_HEAD_WR;
-              end else begin
-                prog_err_q <= FUSE_ERR_VERIFY;
-                phase_q <= PH_FINISH;
-              end
-            end
-          end
-        end
-        PH_HEAD_WR: begin
-          if (prog_fire) begin
-            phase_q <= PH_HEAD_RD;
-          end
-        end
-        PH_HEAD_RD: begin
-          if (read_head && prog_fire) head_read_q <= 1'b1;
-          if (prog_take) begin
-            if (rd_data != {FUSE_MAGIC, 16'(prog_count_q)}) prog_err_q <= FUSE_ERR_VERIFY;
-            phase_q <= PH_FINISH;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  assign program_end = program_active && (phase_q == PH_FINISH) && fuse_idle && !rd_valid;
-
-  // OPERATION SEQUENCE
-  logic apply_end;
-  assign apply_end = (op_q == OP_APPLY) && (capture_count_q == 2'd1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_q <= OP_LOAD;
-    end else if (start_load) begin
-      op_q <= OP_LOAD;
-    end else if (start_program) begin
-      op_q <= OP_PROGRAM;
-    end else if (start_apply) begin
-      op_q <= OP_APPLY;
-    end else if (load_end || program_end || apply_end) begin
-      op_q <= OP_IDLE;
-    end
-  end
-
-  // Chain strobes
-  assign push = load_expand || feed || filler;
-  assign push_bit = load_active ? load_bit : (feed && ring_bit);
-  assign entry_step = load_expand || feed;
-
+  // CHAIN STROBES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_capture <= 1'b0;
       chain_apply   <= 1'b0;
     end else begin
-      chain_capture <= start_apply ||
-          (program_active && (phase_q == PH_CAPTURE) && (capture_count_q == 2'd0));
-      chain_apply <= load_apply || ((op_q == OP_APPLY) && (capture_count_q == 2'd0));
+      chain_capture <= start_apply || program_capture;
+      chain_apply   <= load_apply || ((op_q == OP_APPLY) && !apply_step_q);
     end
   end
 
@@ -820,11 +374,11 @@ module amb_repair_ctrl
       if (load_end) begin
         load_done <= 1'b1;
         load_cycles <= cycle_q + 1'b1;
-        fuse_err <= load_err_q;
-        fuse_records <= FUSE_ENTRY_W'(load_taken_q);
-        if (load_blank_q) begin
+        fuse_err <= load_err;
+        fuse_records <= load_records;
+        if (load_blank) begin
           fuse_state <= FUSE_BLANK;
-        end else if (load_err_q != FUSE_ERR_NONE) begin
+        end else if (load_err != FUSE_ERR_NONE) begin
           fuse_state   <= FUSE_CORRUPT;
           evt_fuse_err <= 1'b1;
         end else begin
@@ -832,9 +386,9 @@ module amb_repair_ctrl
         end
       end
       if (program_end) begin
-        fuse_err <= prog_err_q;
-        fuse_records <= FUSE_ENTRY_W'(prog_count_q);
-        if (prog_err_q != FUSE_ERR_NONE) evt_fuse_err <= 1'b1;
+        fuse_err <= program_err;
+        fuse_records <= program_records;
+        if (program_err != FUSE_ERR_NONE) evt_fuse_err <= 1'b1;
         else fuse_programmed <= 1'b1;
       end
     end
@@ -854,6 +408,9 @@ module amb_repair_ctrl
   assert property (@(posedge clk) disable iff (!rst_n) chain_out_valid |-> pushed_q != received_q);
   a_push_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({load_expand, feed, filler}));
+  a_one_fuse_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(program_op_valid && load_read) && !(program_pop && load_pop));
   a_commands_when_idle :
   assume property (@(posedge clk) disable iff (!rst_n)
       (cmd_apply || cmd_program || cmd_load) |-> !busy);
@@ -861,8 +418,6 @@ module amb_repair_ctrl
   assume property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {cmd_apply, cmd_program, cmd_load}
   ));
-  a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(ring_count_q) <= int'(BitDepth));
   a_load_cycle_budget :
   assert property (@(posedge clk) disable iff (!rst_n) load_active |-> cycle_q < 32'd65536);
   a_fuse_idle_at_end :

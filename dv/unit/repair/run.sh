@@ -13,8 +13,8 @@ status=0
 sources=(
   "$rtl/pkg/amb_pkg.sv" "$rtl/collar/amb_repair_reg.sv" "$rtl/collar/amb_repair_steer.sv"
   "$rtl/collar/amb_word_cam.sv" "$rtl/hub/amb_crc32.sv" "$rtl/hub/amb_fuse_ctrl.sv"
-  "$rtl/hub/amb_repair_ctrl.sv" "$root/dv/mem/amb_fuse_model.sv" "$here/tb_repair_steer_check.sv"
-  "$here/tb_amb_repair.sv"
+  "$rtl/hub/amb_fuse_load.sv" "$rtl/hub/amb_fuse_program.sv" "$rtl/hub/amb_repair_ctrl.sv"
+  "$root/dv/mem/amb_fuse_model.sv" "$here/tb_repair_steer_check.sv" "$here/tb_amb_repair.sv"
 )
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log.

@@ -28,6 +28,8 @@ module tb_amb_repair
   // CONTROLLER
   logic cmd_apply = 1'b0, cmd_program = 1'b0, cmd_load = 1'b0;
   logic busy, load_done, fuse_programmed, evt_fuse_err;
+  logic fuse_verify_valid;
+  logic [FUSE_ADDR_W-1:0] fuse_verify_addr;
   amb_fuse_state_e fuse_state;
   amb_fuse_err_e fuse_err;
   logic [FUSE_ENTRY_W-1:0] fuse_records;
@@ -35,7 +37,7 @@ module tb_amb_repair
   logic chain_shift, chain_in, chain_out_valid, chain_out, chain_capture, chain_apply;
   logic fuse_req_valid, fuse_req_ready, fuse_req_write, fuse_rsp_valid;
   logic [FUSE_ADDR_W-1:0] fuse_req_addr;
-  logic [31:0] fuse_req_wdata, fuse_rsp_rdata;
+  logic [31:0] fuse_req_wdata, fuse_rsp_rdata, model_wdata;
 
   amb_repair_ctrl #(
       .CFG(CFG)
@@ -53,6 +55,8 @@ module tb_amb_repair
       .fuse_programmed(fuse_programmed),
       .load_cycles    (load_cycles),
       .evt_fuse_err   (evt_fuse_err),
+      .fuse_verify_valid(fuse_verify_valid),
+      .fuse_verify_addr(fuse_verify_addr),
       .chain_shift    (chain_shift),
       .chain_in       (chain_in),
       .chain_out_valid(chain_out_valid),
@@ -68,6 +72,22 @@ module tb_amb_repair
       .fuse_rsp_rdata (fuse_rsp_rdata)
   );
 
+  // FUSE FAULTS
+  // A programmed word keeps the bits of fault_clear at 0 (fuses that fail to program) and comes up
+  // with the bits of fault_set, whatever the controller writes.
+  logic [31:0] fault_clear[FUSE_WORDS];
+  logic [31:0] fault_set[FUSE_WORDS];
+
+  assign model_wdata = fuse_req_write ?
+      ((fuse_req_wdata & ~fault_clear[fuse_req_addr]) | fault_set[fuse_req_addr]) : fuse_req_wdata;
+
+  task automatic clear_faults();
+    for (int w = 0; w < FUSE_WORDS; w++) begin
+      fault_clear[w] = '0;
+      fault_set[w] = '0;
+    end
+  endtask
+
   amb_fuse_model u_fuse (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -75,7 +95,7 @@ module tb_amb_repair
       .req_ready(fuse_req_ready),
       .req_write(fuse_req_write),
       .req_addr (fuse_req_addr),
-      .req_wdata(fuse_req_wdata),
+      .req_wdata(model_wdata),
       .rsp_valid(fuse_rsp_valid),
       .rsp_rdata(fuse_rsp_rdata)
   );
@@ -341,13 +361,15 @@ module tb_amb_repair
   endfunction
 
   // FUSE PORT MONITOR
-  // Only programming writes. It reads every word before writing it, reads every written word
-  // back before the header, and writes the header last.
+  // Only programming writes. It reads every word before writing it, reads each written word back
+  // as its next request, and writes the header last.
   bit mon_program = 0;
   bit mon_read[FUSE_WORDS];
   bit mon_written[FUSE_WORDS];
   bit mon_verified[FUSE_WORDS];
   bit mon_header = 0;
+  int mon_pending = -1;  // word written and not yet read back
+  int mon_last_write = -1;
 
   task automatic mon_start();
     for (int w = 0; w < FUSE_WORDS; w++) begin
@@ -356,6 +378,8 @@ module tb_amb_repair
       mon_verified[w] = 0;
     end
     mon_header = 0;
+    mon_pending = -1;
+    mon_last_write = -1;
     mon_program = 1;
   endtask
 
@@ -363,6 +387,10 @@ module tb_amb_repair
     if (rst_n && fuse_req_valid && fuse_req_ready) begin
       int a;
       a = int'(fuse_req_addr);
+      if (mon_pending >= 0 && (fuse_req_write || a != mon_pending))
+        fail($sformatf("fuse word %0d not read back right after its write", mon_pending));
+      mon_pending = fuse_req_write ? a : -1;
+      if (fuse_req_write) mon_last_write = a;
       if (fuse_req_write) begin
         if (!mon_program) fail($sformatf("fuse write to word %0d outside programming", a));
         else if (!mon_read[a]) fail($sformatf("fuse word %0d written without a blank check", a));
@@ -729,6 +757,7 @@ module tb_amb_repair
     if (!mon_header) fail("programming wrote no header");
     if (fuse_err != FUSE_ERR_NONE || !fuse_programmed)
       fail($sformatf("programming ended with %s", fuse_err.name()));
+    if (fuse_verify_valid) fail("programming without a read-back error set FUSE_VERIFY");
     if (fuse_state != FUSE_BLANK) fail("programming changed the fuse state");
     check_states("round trip: programming applies nothing");
     encode(want, image);
@@ -790,21 +819,92 @@ module tb_amb_repair
     if (fuse_err != FUSE_ERR_NOT_BLANK)
       fail($sformatf("non-blank word %0d: err %s", addr, fuse_err.name()));
     if (pulses_err != errs_before + 1) fail("non-blank: no error event");
+    if (fuse_verify_valid) fail("non-blank: FUSE_VERIFY set");
     if (addr != 0 && u_fuse.peek(0) != '0) fail("non-blank: header written");
     check_states("non-blank programming applies nothing");
     tests_run++;
   endtask
 
-  // A bit set behind the controller's back between writing and reading back
-  int disturb_addr;
-  logic [31:0] disturb_word;
+  // READ-BACK FAILURES
+  // Difference that a pattern at word pos makes to the image CRC (the CRC is affine in the words)
+  function automatic logic [31:0] crc_delta(input logic [31:0] image[$], input int pos,
+                                            input logic [31:0] pattern);
+    logic [31:0] body[$];
+    logic [31:0] changed[$];
+    body = image[0:image.size()-2];
+    changed = body;
+    changed[pos] = changed[pos] ^ pattern;
+    return crc32_words(body) ^ crc32_words(changed);
+  endfunction
 
-  task automatic t_verify_error();
+  // Pattern at word second that cancels the CRC difference of pattern at word first, by Gaussian
+  // elimination over the 32 single-bit differences at word second. The caller checks the result
+  // on the CRC of the whole read-back image.
+  function automatic logic [31:0] crc_cancel(input logic [31:0] image[$], input int first,
+                                             input logic [31:0] pattern, input int second);
+    logic [31:0] basis[32];
+    logic [31:0] combo[32];
+    bit used[32];
+    logic [31:0] value;
+    logic [31:0] mix;
+    for (int p = 0; p < 32; p++) used[p] = 0;
+    for (int b = 0; b < 32; b++) begin
+      value = crc_delta(image, second, 32'h1 << b);
+      mix = 32'h1 << b;
+      for (int p = 31; p >= 0; p--) begin
+        if (value[p] && used[p]) begin
+          value ^= basis[p];
+          mix ^= combo[p];
+        end
+      end
+      for (int p = 31; p >= 0; p--) begin
+        if (value[p]) begin
+          used[p] = 1;
+          basis[p] = value;
+          combo[p] = mix;
+          break;
+        end
+      end
+    end
+    value = crc_delta(image, first, pattern);
+    mix = '0;
+    for (int p = 31; p >= 0; p--) begin
+      if (value[p] && used[p]) begin
+        value ^= basis[p];
+        mix ^= combo[p];
+      end
+    end
+    return mix;
+  endfunction
+
+  function automatic int pick_set_bit(input logic [31:0] word);
+    int bits[$];
+    for (int b = 0; b < 32; b++) if (word[b]) bits.push_back(b);
+    if (bits.size() == 0) return -1;
+    return bits[$urandom_range(bits.size() - 1)];
+  endfunction
+
+  // Programming of an image whose fuses do not all take: it stops with FUSE_ERR_VERIFY at the
+  // first word that reads back wrong, writes nothing after it, and the next power-up load
+  // releases with the array blank (no header) or the header bad.
+  // kind 0: one record bit stuck at 0; 1: two records with the CRC of the words unchanged;
+  // 2: one CRC word bit; 3: one header bit stuck at 0.
+  task automatic t_verify(input int kind);
     int cycles;
     int errs_before;
+    int first;
+    int second;
+    int pick;
+    int records;
+    string name;
     logic [31:0] image[$];
+    logic [31:0] readback[$];
+    logic [31:0] pattern;
+    amb_fuse_state_e want_state;
+    amb_fuse_err_e want_err;
     amb_repair_t st[N];
     u_fuse.blank();
+    clear_faults();
     do_reset(2);
     wait_load(cycles);
     clear_expected();
@@ -814,30 +914,131 @@ module tb_amb_repair
       st[c] = result[c];
     end
     encode(st, image);
-    disturb_addr = image.size() - 1;
-    disturb_word = image[1];
+    records = image.size() - 2;
+    want_state = FUSE_BLANK;
+    want_err = FUSE_ERR_NONE;
+    case (kind)
+      0: begin
+        name = "record bit stuck at 0";
+        first = -1;
+        for (int w = 1; w <= records; w++) if (image[w] != '0 && first < 0) first = w;
+        if (first < 0) begin
+          $display("INFO build %0d read-back case '%s' does not apply", BUILD, name);
+          res_sel = '0;
+          return;
+        end
+        first = $urandom_range(first, records);
+        while (image[first] == '0) first--;
+        pick = pick_set_bit(image[first]);
+        fault_clear[first] = 32'h1 << pick;
+      end
+      1: begin
+        name = "two records, CRC unchanged";
+        if (records < 2) begin
+          $display("INFO build %0d read-back case '%s' does not apply", BUILD, name);
+          res_sel = '0;
+          return;
+        end
+        first = $urandom_range(1, records - 1);
+        second = $urandom_range(first + 1, records);
+        pattern = '0;
+        while (pattern == '0 || pattern == image[first]) begin
+          pattern = '0;
+          repeat (3) pattern[$urandom_range(31)] = 1'b1;
+        end
+        fault_clear[first] = pattern & image[first];
+        fault_set[first] = pattern & ~image[first];
+        pattern = crc_cancel(image, first, pattern, second);
+        fault_clear[second] = pattern & image[second];
+        fault_set[second] = pattern & ~image[second];
+        // What a verify through the CRC of the read-back words would see
+        readback = image[0:image.size()-2];
+        readback[first] = (readback[first] & ~fault_clear[first]) | fault_set[first];
+        readback[second] = (readback[second] & ~fault_clear[second]) | fault_set[second];
+        if (crc32_words(readback) != image[image.size()-1])
+          fail("two-record pattern changes the CRC of the read-back words");
+        if (readback[first] == image[first] || readback[second] == image[second])
+          fail("two-record pattern leaves a record unchanged");
+      end
+      2: begin
+        name = "CRC word bit";
+        first = records + 1;
+        pick = pick_set_bit(image[first]);
+        if (pick >= 0) fault_clear[first] = 32'h1 << pick;
+        else fault_set[first] = 32'h1 << $urandom_range(31);
+      end
+      default: begin
+        name = "header bit stuck at 0";
+        first = 0;
+        pick = pick_set_bit(image[0]);
+        fault_clear[0] = 32'h1 << pick;
+        // The next load finds the magic bad, or a count short of the records and a record where
+        // it expects the CRC.
+        want_state = FUSE_CORRUPT;
+        want_err = FUSE_ERR_HEADER;
+        if (pick < 16) begin
+          int count;
+          logic [31:0] part[$];
+          count = int'(image[0][15:0] & ~(16'h1 << pick));
+          part = image[0:count];
+          part[0] = image[0] & ~(32'h1 << pick);
+          want_err = FUSE_ERR_CRC;
+          if (crc32_words(part) == image[count+1]) begin
+            want_state = FUSE_APPLIED;
+            want_err = FUSE_ERR_NONE;
+          end
+        end
+      end
+    endcase
     errs_before = pulses_err;
     mon_start();
     command(1);
-    fork
-      begin
-        // Once the CRC word is written, set a bit of word 1 that the image has clear.
-        int bit_index;
-        @(posedge clk iff (fuse_req_valid && fuse_req_ready && fuse_req_write &&
-                           int'(fuse_req_addr) == disturb_addr));
-        @(posedge clk);
-        bit_index = 31;
-        while (disturb_word[bit_index]) bit_index--;
-        u_fuse.burn(1, 32'h1 << bit_index);
-      end
-    join_none
+    repeat (2) @(posedge clk);
+    #1;
+    if (fuse_verify_valid) fail($sformatf("read-back '%s': FUSE_VERIFY not cleared at the start", name));
     wait_idle(cycles);
     mon_program = 0;
-    disable fork;
     res_sel = '0;
-    if (fuse_err != FUSE_ERR_VERIFY) fail($sformatf("verify: err %s", fuse_err.name()));
-    if (pulses_err != errs_before + 1) fail("verify: no error event");
-    if (u_fuse.peek(0) != '0) fail("verify: header written");
+    if (fuse_err != FUSE_ERR_VERIFY)
+      fail($sformatf("read-back '%s': err %s, expected verify", name, fuse_err.name()));
+    if (!fuse_verify_valid || int'(fuse_verify_addr) != first)
+      fail($sformatf("read-back '%s': FUSE_VERIFY valid %b word %0d, expected word %0d", name,
+                     fuse_verify_valid, fuse_verify_addr, first));
+    if (pulses_err != errs_before + 1) fail($sformatf("read-back '%s': no error event", name));
+    if (fuse_programmed) fail($sformatf("read-back '%s': programmed set", name));
+    if (fuse_state != FUSE_BLANK) fail($sformatf("read-back '%s': state changed", name));
+    if (mon_last_write != first)
+      fail($sformatf("read-back '%s': word %0d written last, not word %0d", name, mon_last_write,
+                     first));
+    if (kind != 3 && (mon_header || u_fuse.peek(0) != '0))
+      fail($sformatf("read-back '%s': header written", name));
+    check_states($sformatf("read-back '%s' applies nothing", name));
+    // Programming again clears FUSE_VERIFY at its start and meets the words already written.
+    mon_start();
+    command(1);
+    repeat (2) @(posedge clk);
+    #1;
+    if (fuse_verify_valid) fail($sformatf("read-back '%s': FUSE_VERIFY kept by the next programming", name));
+    wait_idle(cycles);
+    mon_program = 0;
+    if (fuse_err != FUSE_ERR_NOT_BLANK && fuse_err != FUSE_ERR_VERIFY)
+      fail($sformatf("read-back '%s': programming again ended with %s", name, fuse_err.name()));
+    if (fuse_verify_valid != (fuse_err == FUSE_ERR_VERIFY))
+      fail($sformatf("read-back '%s': FUSE_VERIFY valid %b with %s", name, fuse_verify_valid,
+                     fuse_err.name()));
+    // The next power-up load releases.
+    do_reset(2);
+    clear_expected();
+    wait_load(cycles);
+    if (fuse_state != want_state || fuse_err != want_err)
+      fail($sformatf("read-back '%s': load state %s err %s, expected %s %s", name,
+                     fuse_state.name(), fuse_err.name(), want_state.name(), want_err.name()));
+    if (fuse_verify_valid) fail($sformatf("read-back '%s': FUSE_VERIFY kept over a reset", name));
+    if (cycles > LOAD_BUDGET) fail($sformatf("read-back '%s': load took %0d cycles", name, cycles));
+    if (want_state != FUSE_APPLIED) check_states($sformatf("load after read-back '%s'", name));
+    $display("INFO build %0d read-back '%s' stopped at word %0d, load %s", BUILD, name, first,
+             fuse_state.name());
+    clear_faults();
     tests_run++;
   endtask
 
@@ -887,6 +1088,7 @@ module tb_amb_repair
       result[c] = '0;
       expected[c] = '0;
     end
+    clear_faults();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     build_entries();
@@ -925,7 +1127,14 @@ module tb_amb_repair
     t_not_blank(0);
     t_not_blank(1);
     t_not_blank(2);
-    t_verify_error();
+    for (int kind = 0; kind < 4; kind++) t_verify(kind);
+    // Twice more with longer fuse latencies and backpressure
+    u_fuse.stall_percent = 25;
+    u_fuse.program_latency = 5;
+    t_verify(1);
+    t_verify(3);
+    u_fuse.stall_percent = 0;
+    u_fuse.program_latency = 16;
     repeat (4) t_program_cut();
 
     if (BUILD == 0 && max_load_all > LOAD_BUDGET) fail("default build load over budget");

@@ -66,7 +66,7 @@ Unit                      Sits in  Modules
 Access and registers      hub      amb_tap, amb_tap_bridge, amb_apb_regs, amb_status
 Scheduler and sequencers  hub      amb_scheduler, amb_march_seq, amb_prog_store
 Failure FIFO              hub      amb_fail_fifo
-Repair and fuses          hub      amb_repair_ctrl, amb_fuse_ctrl, amb_crc32
+Repair and fuses          hub      amb_repair_ctrl, amb_fuse_load, amb_fuse_program, amb_fuse_ctrl, amb_crc32
 Online test control       hub      amb_online
 Test engine               collar   amb_collar_engine, amb_addr_gen, amb_data_gen
 Collar datapath           collar   amb_collar, amb_collar_port, amb_addr_scramble, amb_repair_steer, amb_word_cam
@@ -169,11 +169,21 @@ word in flops, and a hit keeps the access off both macros.
 
 The hub's ``amb_repair_ctrl`` moves the chain with a valid bit per hop over the collar links, so the
 link stages never need to line up, and it sends capture and apply to every collar with the same
-delay. ``amb_fuse_ctrl`` keeps up to four fuse reads in flight. A load expands records on the fly
-into chain bits, checking order, width and count as they come and the CRC at the end, and applies
-only a clean image. Programming circulates the chain once, writes one record per used spare after
-a blank check of each word, reads back, and writes the header last. With link stages of 1 and a
-fuse read latency of 4 the default build's chain is 701 bits and a full load takes 841 cycles.
+delay. It keeps the command sequence, the chain counters and the entry walk, and hands the fuse
+port to ``amb_fuse_load`` or ``amb_fuse_program``. ``amb_fuse_ctrl`` keeps up to four fuse
+requests in flight. A load expands records on the fly into chain bits, checking order, width and
+count as they come and the CRC at the end, and applies only a clean image. With link stages of 1
+and a fuse read latency of 4 the default build's chain is 701 bits and a full load takes 841
+cycles.
+
+Programming circulates the chain once and writes one record per used spare after a blank check of
+each word. The blank checks run up to three words ahead. Each word written is read back as the
+next fuse request and compared bit for bit before the next word is written, because the controller
+keeps only the word in flight and not the image. The first word that reads back wrong therefore
+stops the programming with nothing written after it, and its address goes to FUSE_VERIFY. The CRC
+word follows the records, and the header is written and read back last, only after every record
+and the CRC word compared equal. A full default-build programming takes 1,818 cycles in
+``tb_amb_repair`` (``make test``) with a program latency of 16 cycles.
 
 Online test
 -----------

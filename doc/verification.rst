@@ -164,7 +164,7 @@ Bench                    What it checks
 ``tb_amb_fail_fifo``     arbiter fairness, ordering per collar, production drops and diagnostic back-pressure
 ``tb_amb_bira``          directed maps (DR-05, DR-12, DR-14, must-repair, overflow, WORD) and random maps
 ``tb_bira_mc``           2,000 maps per spare configuration and scheme against the exhaustive allocator
-``tb_amb_repair``        chain, load, corrupt images, reset mid-load, program round trip, steering
+``tb_amb_repair``        chain, load, corrupt images, reset mid-load, program round trip, read-back failures, steering
 ``tb_amb_online``        transparent test under 90% traffic, every offset of the window, DR-13, stops
 ``tb_amb_online_ctrl``   the hub's online controller
 ``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model

@@ -193,6 +193,7 @@ module amb_apb_command
           unique case (word)
             REG_FUSE_STATUS[15:2]: decoded = REGION_FUSE_STATUS;
             REG_FUSE_CYCLES[15:2]: decoded = REGION_FUSE_CYCLES;
+            REG_FUSE_VERIFY[15:2]: decoded = REGION_FUSE_VERIFY;
             default: decoded = REGION_NONE;
           endcase
         end

@@ -40,6 +40,7 @@ package amb_apb_pkg;
     REGION_ONLINE_STATUS,
     REGION_FUSE_STATUS,
     REGION_FUSE_CYCLES,
+    REGION_FUSE_VERIFY,
     REGION_COLLAR_WINDOW
   } amb_region_e;
 

@@ -71,6 +71,8 @@ module amb_apb_read
     input logic fuse_programmed,
     input logic [31:0] fuse_cycles,
     input logic evt_fuse_err,
+    input logic fuse_verify_valid,
+    input logic [FUSE_ADDR_W-1:0] fuse_verify_addr,
     // Online test
     input logic online_active,
     input logic online_error,
@@ -244,6 +246,10 @@ module amb_apb_read
         current[25:16] = fuse_records;
       end
       REGION_FUSE_CYCLES: current = fuse_cycles;
+      REGION_FUSE_VERIFY: begin
+        current[31] = fuse_verify_valid;
+        current[FUSE_ADDR_W-1:0] = fuse_verify_addr;
+      end
       REGION_CMD, REGION_FIFO_POP, REGION_COLLAR_WINDOW: current = '0;
       default: mapped = 1'b0;
     endcase

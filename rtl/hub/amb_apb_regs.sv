@@ -87,6 +87,8 @@ module amb_apb_regs
     input logic fuse_programmed,
     input logic [31:0] fuse_cycles,
     input logic evt_fuse_err,
+    input logic fuse_verify_valid,
+    input logic [FUSE_ADDR_W-1:0] fuse_verify_addr,
     // Online test
     output logic cmd_online_start,
     output logic cmd_online_stop,
@@ -295,6 +297,8 @@ module amb_apb_regs
       .fuse_programmed(fuse_programmed),
       .fuse_cycles(fuse_cycles),
       .evt_fuse_err(evt_fuse_err),
+      .fuse_verify_valid(fuse_verify_valid),
+      .fuse_verify_addr(fuse_verify_addr),
       .online_active(online_active),
       .online_error(online_error),
       .online_first_collar(online_first_collar),

@@ -264,6 +264,8 @@ module amb_hub
       .fuse_programmed      (fuse_programmed),
       .fuse_cycles          (fuse_cycles),
       .evt_fuse_err         (evt_fuse_err),
+      .fuse_verify_valid    (fuse_verify_valid),
+      .fuse_verify_addr     (fuse_verify_addr),
       .cmd_online_start     (cmd_online_start),
       .cmd_online_stop      (cmd_online_stop),
       .online_rate          (online_rate),

@@ -259,9 +259,9 @@ Mutants
 fixed operator list, half of them in control logic, and the table ``dv/mutants/mutants.tsv`` is
 committed before a run. ``make mutants`` applies each row to a copy of the tree and runs the row's
 test. The runner follows each line through git from the commit that drew it, so a line that only
-moved is still found, and a line that was changed or removed reports GONE. Two rows left the table
-that way (their lines were rewritten with the online test and the width sum), and one replacement
-each was drawn for their units and kinds. A survivor either has an equivalence proof in
+moved is still found, and a line that was changed or removed reports GONE. Three rows left the table
+that way (their lines were rewritten with the online test, the width sum and the word-by-word fuse
+read-back), and one replacement each was drawn for their units and kinds. A survivor either has an equivalence proof in
 ``dv/mutants/eqy`` that the runner reruns, or a written waiver in ``dv/mutants/waivers.txt``, at
 most two.
 

@@ -288,7 +288,7 @@ class amb_test_reg_reset extends amb_access_test;
         16'h0180,
         16'h0900,
         16'h0C10,
-        16'h0E08,
+        16'h0E0C,
         16'h2000,
         16'h8000,
         16'hFFFC

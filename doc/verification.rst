@@ -168,7 +168,7 @@ Bench                    What it checks
 ``tb_amb_fail_fifo``     arbiter fairness, ordering per collar, production drops and diagnostic back-pressure
 ``tb_amb_bira``          directed maps (DR-05, DR-12, DR-14, must-repair, overflow, WORD) and random maps
 ``tb_bira_mc``           2,000 maps per spare configuration and scheme against the exhaustive allocator
-``tb_amb_repair``        chain, load, corrupt images, reset mid-load, program round trip, steering
+``tb_amb_repair``        chain, load, corrupt images, reset mid-load, program round trip, read-back failures, steering
 ``tb_amb_online``        transparent test under 90% traffic, every offset of the window, DR-13, stops
 ``tb_amb_online_ctrl``   the hub's online controller
 ``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model
@@ -263,9 +263,9 @@ Mutants
 fixed operator list, half of them in control logic, and the table ``dv/mutants/mutants.tsv`` is
 committed before a run. ``make mutants`` applies each row to a copy of the tree and runs the row's
 test. The runner follows each line through git from the commit that drew it, so a line that only
-moved is still found, and a line that was changed or removed reports GONE. Two rows left the table
-that way (their lines were rewritten with the online test and the width sum), and one replacement
-each was drawn for their units and kinds. A survivor either has an equivalence proof in
+moved is still found, and a line that was changed or removed reports GONE. Three rows left the table
+that way (their lines were rewritten with the online test, the width sum and the word-by-word fuse
+read-back), and one replacement each was drawn for their units and kinds. A survivor either has an equivalence proof in
 ``dv/mutants/eqy`` that the runner reruns, or a written waiver in ``dv/mutants/waivers.txt``, at
 most two.
 

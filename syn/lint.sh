@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on every build of the whole design.
+# Verilator -Wall, with DFG on and off, and slang on every build of the whole design.
 set -u -o pipefail
 cd "$(dirname "$0")/.."
 
@@ -10,15 +10,20 @@ mkdir -p "$log_dir"
 
 status=0
 for build in $BUILDS; do
-  log="$log_dir/verilator_$build.log"
-  if verilator --lint-only -Wall --top-module amb_top -GBUILD="$build" \
-    syn/lint_waivers.vlt -F rtl/amb.f >"$log" 2>&1; then
-    echo "PASS lint verilator build $build"
-  else
-    echo "FAIL lint verilator build $build (log: $log)"
-    grep -E '^%(Warning|Error)' "$log" | head -n 20
-    status=1
-  fi
+  # With DFG on, Verilator folds some false loops away that it reports with DFG off
+  for dfg in on off; do
+    log="$log_dir/verilator_${build}_dfg_$dfg.log"
+    options=()
+    [ "$dfg" = off ] && options=(-fno-dfg)
+    if verilator --lint-only -Wall "${options[@]}" --top-module amb_top -GBUILD="$build" \
+      syn/lint_waivers.vlt -F rtl/amb.f >"$log" 2>&1; then
+      echo "PASS lint verilator build $build dfg $dfg"
+    else
+      echo "FAIL lint verilator build $build dfg $dfg (log: $log)"
+      grep -E '^%(Warning|Error)' "$log" | head -n 20
+      status=1
+    fi
+  done
 
   log="$log_dir/slang_$build.log"
   if slang --top amb_top -G BUILD="$build" -Wunassigned-variable -F rtl/amb.f >"$log" 2>&1 &&

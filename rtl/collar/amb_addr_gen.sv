@@ -157,24 +157,28 @@ module amb_addr_gen
   // order at 2^(n-1) with the inverse step, which is the exact reverse. Taps are bit t-1 for
   // each term x^t of the polynomial.
   function automatic logic [MAX_RAW_ADDR_W-1:0] lfsr_taps(input int unsigned width);
+    logic [MAX_RAW_ADDR_W-1:0] taps;
     case (width)
-      6: return 17'h00030;
-      7: return 17'h00060;
-      8: return 17'h000B8;
-      9: return 17'h00110;
-      10: return 17'h00240;
-      11: return 17'h00500;
-      12: return 17'h00829;
-      13: return 17'h0100D;
-      14: return 17'h02015;
-      15: return 17'h06000;
-      16: return 17'h0D008;
-      default: return 17'h12000;
+      6: taps = 17'h00030;
+      7: taps = 17'h00060;
+      8: taps = 17'h000B8;
+      9: taps = 17'h00110;
+      10: taps = 17'h00240;
+      11: taps = 17'h00500;
+      12: taps = 17'h00829;
+      13: taps = 17'h0100D;
+      14: taps = 17'h02015;
+      15: taps = 17'h06000;
+      16: taps = 17'h0D008;
+      default: taps = 17'h12000;
     endcase
+    return taps;
   endfunction
 
   localparam int unsigned RepLfsrW = clog2u(RepWords);
   localparam int unsigned RawLfsrW = clog2u(RawWords);
+  localparam logic [AddrW-1:0] RepTaps = AddrW'(lfsr_taps(RepLfsrW));
+  localparam logic [AddrW-1:0] RawTaps = AddrW'(lfsr_taps(RawLfsrW));
 
   // Down order of width 15 opens with a long run of out-of-range states, so an element that
   // starts on an empty queue waits for three entries first, or it would stall after its first
@@ -183,26 +187,28 @@ module amb_addr_gen
   localparam logic RawPrimed = RawLfsrW == 15;
 
   function automatic logic [AddrW-1:0] lfsr_width_step(input logic [AddrW-1:0] s, input logic up,
-                                                       input int unsigned width);
+                                                       input int unsigned width,
+                                                       input logic [AddrW-1:0] taps);
     logic [AddrW-1:0] mask;
     logic [AddrW-1:0] low_mask;
-    logic [AddrW-1:0] taps;
     logic feedback;
+    logic [AddrW-1:0] next;
     mask = AddrW'((64'd1 << width) - 1);
     low_mask = AddrW'((64'd1 << (width - 1)) - 1);
-    taps = AddrW'(lfsr_taps(width));
     if (up) begin
       feedback = ^(s & taps) ^ ((s & low_mask) == '0);
-      return ((s << 1) & mask) | AddrW'(feedback);
+      next = ((s << 1) & mask) | AddrW'(feedback);
     end else begin
       feedback = s[0] ^ ^(s & (taps << 1) & mask) ^ ((s >> 1) == '0);
-      return (s >> 1) | (AddrW'(feedback) << (width - 1));
+      next = (s >> 1) | (AddrW'(feedback) << (width - 1));
     end
+    return next;
   endfunction
 
   function automatic logic [AddrW-1:0] lfsr_step(input logic [AddrW-1:0] s, input logic up,
                                                  input logic raw);
-    return raw ? lfsr_width_step(s, up, RawLfsrW) : lfsr_width_step(s, up, RepLfsrW);
+    return raw ? lfsr_width_step(s, up, RawLfsrW, RawTaps) :
+        lfsr_width_step(s, up, RepLfsrW, RepTaps);
   endfunction
 
   typedef struct packed {
@@ -220,7 +226,7 @@ module amb_addr_gen
     for (int k = 0; k < int'(Lanes); k++) begin
       b.state[k] = state;
       b.in_range[k] = int'(state) < int'(words);
-      state = lfsr_width_step(state, up, width);
+      state = lfsr_width_step(state, up, width, AddrW'(lfsr_taps(width)));
     end
     return b;
   endfunction
@@ -435,12 +441,14 @@ module amb_addr_gen
   endfunction
 
   function automatic logic [AddrW-1:0] state_addr(input state_t s, input config_t c);
+    logic [AddrW-1:0] a;
     case (c.kind)
-      KIND_COMPLEMENT: return s.phase_b ? cursor_addr(s.b) : cursor_addr(s.a);
-      KIND_GRAY: return s.index ^ (s.index >> 1);
-      KIND_WALKING: return s.phase_b ? c.walk_base + s.index : c.walk_base;
-      default: return cursor_addr(s.a);
+      KIND_COMPLEMENT: a = s.phase_b ? cursor_addr(s.b) : cursor_addr(s.a);
+      KIND_GRAY: a = s.index ^ (s.index >> 1);
+      KIND_WALKING: a = s.phase_b ? c.walk_base + s.index : c.walk_base;
+      default: a = cursor_addr(s.a);
     endcase
+    return a;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -472,7 +480,7 @@ module amb_addr_gen
   logic [Lanes-1:0] lane_valid;
   logic [Lanes-1:0][2:0] lane_slot;  // queue offset of each valid lane
   logic [2:0] lane_count;
-  logic [AddrW-1:0] candidate[Lanes];
+  logic [Lanes-1:0][AddrW-1:0] candidate;
   logic [Lanes-1:0] candidate_in;
   logic [Lanes-1:0] remaining_at_least;
   logic [Lanes-1:0] remaining_equal;
@@ -489,12 +497,15 @@ module amb_addr_gen
   // Four LFSR states a cycle, of which those below the depth enter the queue in order. The
   // next four states and their range checks are registered a cycle ahead, so the queue write
   // sees flops only.
-  assign candidate[0] = lfsr_step(state_q.batch[Lanes-1], config_q.up, config_q.raw);
-  for (genvar k = 1; k < Lanes; k++) begin : g_lookahead
-    assign candidate[k] = lfsr_step(candidate[k-1], config_q.up, config_q.raw);
-  end
-  for (genvar k = 0; k < Lanes; k++) begin : g_range
-    assign candidate_in[k] = {1'b0, candidate[k]} < space_words;
+  // Each step reads the local chain, never the array it writes, so no tool sees a loop
+  always_comb begin
+    logic [AddrW-1:0] chain;
+    chain = state_q.batch[Lanes-1];
+    for (int k = 0; k < int'(Lanes); k++) begin
+      chain = lfsr_step(chain, config_q.up, config_q.raw);
+      candidate[k] = chain;
+      candidate_in[k] = {1'b0, chain} < space_words;
+    end
   end
 
   // Remaining count against the lane's place in the batch

@@ -115,11 +115,13 @@ module amb_prog_store
   endfunction
 
   function automatic builtin_e builtin_of(input logic [PROG_ID_W-1:0] prog);
+    builtin_e builtin;
     case (prog)
-      PROG_MARCH_CP: return BUILTIN_MARCH_CP;
-      PROG_CHECKER: return BUILTIN_CHECKER;
-      default: return BUILTIN_MARCH_CM;
+      PROG_MARCH_CP: builtin = BUILTIN_MARCH_CP;
+      PROG_CHECKER: builtin = BUILTIN_CHECKER;
+      default: builtin = BUILTIN_MARCH_CM;
     endcase
+    return builtin;
   endfunction
 
   // PROGRAM LENGTH

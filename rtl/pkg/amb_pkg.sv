@@ -280,13 +280,15 @@ package amb_pkg;
   endfunction
 
   function automatic amb_cfg_t amb_build(input int unsigned build);
+    amb_cfg_t c;
     case (build)
-      BUILD_MIN: return cfg_min();
-      BUILD_MAX: return cfg_max();
-      BUILD_SPARE: return cfg_spare();
-      BUILD_WIDE: return cfg_wide();
-      default: return cfg_default();
+      BUILD_MIN: c = cfg_min();
+      BUILD_MAX: c = cfg_max();
+      BUILD_SPARE: c = cfg_spare();
+      BUILD_WIDE: c = cfg_wide();
+      default: c = cfg_default();
     endcase
+    return c;
   endfunction
 
   function automatic logic cfg_ok(input amb_cfg_t c);

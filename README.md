@@ -84,6 +84,10 @@ Verilator runs) and `make mutants`, and ends with `N passed, N failed`. Tests li
 `dv/known_issues.txt` run and report but do not fail it. `make coverage` and `make synth` run
 outside CI, and `make pnr` is not set up.
 
+`make lint` runs Verilator twice per build, with its DFG optimization on and with `-fno-dfg`.
+DFG folds some combinational paths before the loop check, so a false loop that it hides in one
+run still fails the other.
+
 Needed on the machine: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with its
 solvers, OpenOCD, GCC, Python 3 with NumPy. `.ci/run` installs the Debian packages among them, and
 NumPy from PyPI, when they are missing.
@@ -96,7 +100,7 @@ Figures below come from the named make target on an 8-core machine.
 |---|---|---|---|
 | Tests (unit benches and top-level lists) | 89 passed, 0 failed | all pass | `make test` |
 | Whole CI run, 8 jobs | 147 passed, 0 failed in about 33 minutes (lint and elab 140 s, test 520 s, formal 412 s, mutants 927 s; 10,100 CPU seconds) | ten minutes for lint, elab and test | `.ci/run` |
-| Lint, Verilator `-Wall` and slang | builds 0 to 4 clean | clean | `make lint` |
+| Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 4 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 4 | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
 | Operation rate | one access per cycle inside every element, every collar | one per cycle | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |

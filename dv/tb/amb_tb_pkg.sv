@@ -156,6 +156,11 @@ package amb_tb_pkg;
     int unsigned accesses = 0;
     event shifted;  // the last bit of a scan was shifted, the controller is in Exit1
     event updated;  // the controller entered Update-DR or Update-IR
+    // Scans leave Shift after pause_at bits for pause_len cycles in Pause and return through
+    // Exit2, to Shift or, when pause_at is the scan length or more, to Update. 0 never pauses.
+    int unsigned pause_at = 0;
+    int unsigned pause_len = 1;
+    int unsigned pauses = 0;  // pauses taken
 
     function new(virtual amb_tb_if vif);
       this.vif = vif;
@@ -211,18 +216,34 @@ package amb_tb_pkg;
       endcase
     endtask
 
+    // Exit1 to Pause, pause_len cycles there, then Exit2 and on to Update or back to Shift
+    task automatic pause(input bit to_update);
+      step(1'b0);
+      repeat (pause_len - 1) begin
+        step(1'b0);
+        if (vif.tdo_en !== 1'b0) amb_report::error("TDO enabled in a pause state");
+      end
+      step(1'b1);
+      step(to_update);
+      pauses++;
+    endtask
+
     // Shift n bits (LSB first) from Capture onwards and end in Update
     task automatic shift(input int unsigned bits, input logic [63:0] din, output logic [63:0] dout);
       bit bit_out;
+      bit mid_pause;
       dout = '0;
       step(1'b0);  // Capture to Shift
       for (int unsigned i = 0; i < bits; i++) begin
-        tick(i == bits - 1, din[i], bit_out);
+        mid_pause = pause_at != 0 && i + 1 == pause_at && i + 1 < bits;
+        tick(i == bits - 1 || mid_pause, din[i], bit_out);
         if (vif.tdo_en !== 1'b1) amb_report::error("TDO not enabled in a shift state");
         dout[i] = bit_out;
+        if (mid_pause) pause(1'b0);
       end
       ->shifted;
-      step(1'b1);  // Exit1 to Update
+      if (pause_at >= bits) pause(1'b1);
+      else step(1'b1);  // Exit1 to Update
       ->updated;
     endtask
 
@@ -326,6 +347,76 @@ package amb_tb_pkg;
       dr_scan(TAP_STATUS_W, '0, dout);
       value = dout[31:0];
     endtask
+  endclass
+
+  // IEEE 1149.1 controller states, as a follower of TMS sees them
+  typedef enum {
+    TS_TEST_LOGIC_RESET,
+    TS_RUN_IDLE,
+    TS_SELECT_DR,
+    TS_CAPTURE_DR,
+    TS_SHIFT_DR,
+    TS_EXIT1_DR,
+    TS_PAUSE_DR,
+    TS_EXIT2_DR,
+    TS_UPDATE_DR,
+    TS_SELECT_IR,
+    TS_CAPTURE_IR,
+    TS_SHIFT_IR,
+    TS_EXIT1_IR,
+    TS_PAUSE_IR,
+    TS_EXIT2_IR,
+    TS_UPDATE_IR
+  } amb_tap_state_e;
+
+  // Follows TMS at the pins and counts the cycles spent in each state, whoever drives them
+  class amb_tap_follower;
+    virtual amb_tb_if vif;
+    amb_tap_state_e state = TS_TEST_LOGIC_RESET;
+    int unsigned visits[amb_tap_state_e];
+
+    function new(virtual amb_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    static function amb_tap_state_e next(input amb_tap_state_e s, input bit tms);
+      amb_tap_state_e n;
+      case (s)
+        TS_TEST_LOGIC_RESET: n = tms ? TS_TEST_LOGIC_RESET : TS_RUN_IDLE;
+        TS_RUN_IDLE: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
+        TS_SELECT_DR: n = tms ? TS_SELECT_IR : TS_CAPTURE_DR;
+        TS_CAPTURE_DR: n = tms ? TS_EXIT1_DR : TS_SHIFT_DR;
+        TS_SHIFT_DR: n = tms ? TS_EXIT1_DR : TS_SHIFT_DR;
+        TS_EXIT1_DR: n = tms ? TS_UPDATE_DR : TS_PAUSE_DR;
+        TS_PAUSE_DR: n = tms ? TS_EXIT2_DR : TS_PAUSE_DR;
+        TS_EXIT2_DR: n = tms ? TS_UPDATE_DR : TS_SHIFT_DR;
+        TS_UPDATE_DR: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
+        TS_SELECT_IR: n = tms ? TS_TEST_LOGIC_RESET : TS_CAPTURE_IR;
+        TS_CAPTURE_IR: n = tms ? TS_EXIT1_IR : TS_SHIFT_IR;
+        TS_SHIFT_IR: n = tms ? TS_EXIT1_IR : TS_SHIFT_IR;
+        TS_EXIT1_IR: n = tms ? TS_UPDATE_IR : TS_PAUSE_IR;
+        TS_PAUSE_IR: n = tms ? TS_EXIT2_IR : TS_PAUSE_IR;
+        TS_EXIT2_IR: n = tms ? TS_UPDATE_IR : TS_SHIFT_IR;
+        default: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
+      endcase
+      return n;
+    endfunction
+
+    task automatic run();
+      forever begin
+        @(posedge vif.tck or negedge vif.trst_n);
+        if (vif.trst_n !== 1'b1) begin
+          state = TS_TEST_LOGIC_RESET;
+        end else begin
+          state = next(state, vif.tms === 1'b1);
+          visits[state]++;
+        end
+      end
+    endtask
+
+    function int unsigned count(input amb_tap_state_e s);
+      return visits.exists(s) ? visits[s] : 0;
+    endfunction
   endclass
 
   // FUNCTIONAL TRAFFIC AND SCOREBOARD

@@ -1215,6 +1215,379 @@ class amb_test_tap_poll extends amb_access_test;
   endtask
 endclass
 
+// SCANS THROUGH PAUSE AND EXIT2
+class amb_test_tap_pause extends amb_access_test;
+  // Pause positions of one scan: after the first bit, in the middle, before the last bit, and
+  // after the last bit on the way to Update
+  function void positions(input int unsigned bits, ref int unsigned at[$]);
+    at.delete();
+    at.push_back(1);
+    at.push_back(bits / 2);
+    at.push_back(bits - 1);
+    at.push_back(bits);
+  endfunction
+
+  virtual task run();
+    int unsigned at[$];
+    logic [63:0] dout;
+    logic [63:0] pattern;
+    logic [31:0] value;
+    logic [31:0] written;
+    logic [IR_W-1:0] codes[2] = '{IR_BYPASS, IR_STATUS};
+    amb_tap_follower follower;
+    amb_tap_state_e paused[4] = '{TS_PAUSE_IR, TS_EXIT2_IR, TS_PAUSE_DR, TS_EXIT2_DR};
+
+    follower = new(env.vif);
+    fork
+      follower.run();
+    join_none
+    env.tap.tms_reset();
+
+    // IR: every position of the four-bit scan, each checked by its capture of 0001
+    for (int unsigned p = 1; p <= IR_W; p++) begin
+      foreach (codes[i]) begin
+        env.tap.pause_at = p;
+        env.tap.pause_len = 1 + $urandom_range(3);
+        env.tap.ir_scan(codes[i]);
+        env.tap.pause_at = 0;
+        pattern = {$urandom, $urandom};
+        if (codes[i] == IR_BYPASS) begin
+          env.tap.dr_scan(40, pattern, dout);
+          check(dout[0] == 1'b0 && dout[39:1] == pattern[38:0], $sformatf(
+                "BYPASS after an IR scan paused at bit %0d shifted 0x%010h for 0x%010h", p,
+                dout[39:0], {pattern[38:0], 1'b0}));
+        end else begin
+          env.tap.dr_scan(TAP_STATUS_W, '0, dout);
+          check(dout[31] == 1'b1, $sformatf(
+                "STATUS after an IR scan paused at bit %0d reads 0x%08h", p, dout[31:0]));
+        end
+      end
+    end
+
+    // IDCODE and BYPASS data: a pause moves no bit
+    positions(32, at);
+    foreach (at[i]) begin
+      env.tap.select_ir(IR_IDCODE);
+      env.tap.pause_at = at[i];
+      env.tap.pause_len = 1 + $urandom_range(4);
+      env.tap.dr_scan(32, '0, dout);
+      env.tap.pause_at = 0;
+      check(dout[31:0] == cfg.idcode, $sformatf(
+            "IDCODE scan paused at bit %0d for %0d cycles reads 0x%08h", at[i], env.tap.pause_len,
+            dout[31:0]));
+    end
+    positions(48, at);
+    foreach (at[i]) begin
+      env.tap.select_ir(IR_BYPASS);
+      pattern = {$urandom, $urandom};
+      env.tap.pause_at = at[i];
+      env.tap.pause_len = 1 + $urandom_range(4);
+      env.tap.dr_scan(48, pattern, dout);
+      env.tap.pause_at = 0;
+      check(dout[0] == 1'b0 && dout[47:1] == pattern[46:0], $sformatf(
+            "BYPASS scan paused at bit %0d shifted 0x%012h for 0x%012h", at[i], dout[47:0],
+            {pattern[46:0], 1'b0}));
+    end
+
+    // Register access: a paused start runs once, at Update, and a paused poll collects it
+    positions(TAP_ACCESS_W, at);
+    foreach (at[i]) begin
+      written = $urandom & 32'h00FF_FFFF;
+      env.tap.pause_at = at[i];
+      env.tap.pause_len = 1 + $urandom_range(6);
+      reg_write_ok(REG_PAUSE_CYCLES, written, VIA_TAP);
+      reg_read(REG_PAUSE_CYCLES, value, VIA_TAP);
+      env.tap.pause_at = 0;
+      check(!last_err && value == written, $sformatf(
+            "TAP read of PAUSE_CYCLES with scans paused at bit %0d: 0x%08h, expected 0x%08h",
+            at[i], value, written));
+      reg_expect(REG_PAUSE_CYCLES, written, '1, VIA_APB, "after a paused TAP write");
+      written = $urandom & 32'h00FF_FFFF;
+      reg_write_ok(REG_PAUSE_CYCLES, written, VIA_APB);
+      env.tap.pause_at = at[i];
+      reg_expect(REG_PAUSE_CYCLES, written, '1, VIA_TAP, "paused TAP read of an APB write");
+      env.tap.pause_at = 0;
+    end
+
+    // A start held in Pause-DR for 40 cycles runs once
+    env.tap.pause_at = TAP_ACCESS_W;
+    env.tap.pause_len = 40;
+    env.tap.access_scan(1'b1, 1'b0, REG_ID, '0, last_cap);
+    env.tap.pause_at = 0;
+    check(!last_cap.ready && !last_cap.rejected && !last_cap.lost, $sformatf(
+          "capture ahead of the paused start shows 0x%013h", last_cap.raw));
+    env.tap.access_poll(last_cap);
+    check(last_cap.ready && !last_cap.error && last_cap.data == ID_VALUE, $sformatf(
+          "read of ID after a start paused before Update: capture 0x%013h", last_cap.raw));
+    env.tap.access_scan(1'b0, 1'b0, '0, '0, last_cap);
+    check(!last_cap.ready && !last_cap.rejected && !last_cap.lost, $sformatf(
+          "capture after the paused access was collected shows 0x%013h", last_cap.raw));
+
+    // At least 8 IR, 8 data register and 24 access scans and the held start, seen at the pins
+    info($sformatf("%0d pauses taken", env.tap.pauses));
+    check(env.tap.pauses >= 41, $sformatf("only %0d pauses taken", env.tap.pauses));
+    foreach (paused[i]) begin
+      check(follower.count(paused[i]) >= 8, $sformatf(
+            "%s seen in %0d cycles at the pins", paused[i].name(), follower.count(paused[i])));
+    end
+    check(env.vif.tdo_idle_high == 0, $sformatf(
+          "TDO high outside a shift state at %0d rising TCK edges", env.vif.tdo_idle_high));
+  endtask
+endclass
+
+// GROUP END STATES ON THE DEFAULT BUILD
+class amb_test_group_end_states extends amb_access_test;
+  int unsigned width[MAX_GROUPS];
+
+  // Summed data and spare IO width of each group's collars, from the build's shapes
+  function void compute_widths();
+    foreach (width[g]) width[g] = 0;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      width[cfg.shape[c].group] += shape_io_w(cfg.shape[c]);
+  endfunction
+
+  task automatic expect_group(input int unsigned g, input amb_gstate_e state, input string what);
+    logic [31:0] value;
+    reg_read(REG_GROUP_STATUS + 16'(4 * g), value);
+    check(value[2:0] == 3'(state), $sformatf(
+          "%s: group %0d state %0d, expected %s", what, g, value[2:0], state.name()));
+  endtask
+
+  task automatic expect_run(input bit pass_expected, input logic [INT_W-1:0] ints,
+                            input string what);
+    logic [31:0] value;
+    status(value);
+    check(value[ST_DONE] && !value[ST_BUSY] && value[ST_PASS] == pass_expected, $sformatf(
+          "%s: STATUS 0x%08h", what, value));
+    reg_read(REG_INT_STATUS, value);
+    check(value[INT_W-1:0] == ints, $sformatf(
+          "%s: INT_STATUS 0x%02h, expected 0x%02h", what, value[INT_W-1:0], ints));
+    reg_write_ok(REG_INT_STATUS, '1);
+  endtask
+
+  // ABORT and then poll STATUS back to back: the run ends within HAMMER_COUNT + 64 cycles, and
+  // 16 cycles cover the APB write and the last read
+  task automatic abort_and_wait(input string what);
+    logic [31:0] value;
+    longint unsigned start;
+    start = env.vif.cycle;
+    command(CMD_ABORT);
+    check(!last_err, $sformatf("%s: ABORT rejected", what));
+    do status(value); while (value[ST_BUSY] && env.vif.cycle - start < 2000);
+    check(!value[ST_BUSY] && env.vif.cycle - start <= HAMMER_RESET + 64 + 16, $sformatf(
+          "%s: run ended %0d cycles after the ABORT", what, env.vif.cycle - start));
+  endtask
+
+  virtual task run();
+    logic [31:0] value;
+    bit pass;
+    compute_widths();
+    for (int unsigned g = 0; g < int'(cfg.num_groups); g++) begin
+      reg_read(REG_GROUP_STATUS + 16'(4 * g), value);
+      check(value[31:16] == 16'(width[g]), $sformatf(
+            "group %0d width %0d, expected %0d", g, value[31:16], width[g]));
+    end
+
+    // Every group running: all end ABORTED, and every collar stops
+    reg_write_ok(REG_TOGGLE_BUDGET, 32'hFFFF);
+    set_groups('1, PROG_MARCH_CM, MODE_REPAIRED);
+    start_run();
+    wait_clk(200);
+    abort_and_wait("abort with every group running");
+    for (int unsigned g = 0; g < int'(cfg.num_groups); g++)
+      expect_group(g, GSTATE_ABORTED, "abort with every group running");
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      reg_read(collar_reg(c, 0), value);
+      check(!value[0], $sformatf("collar %0d busy after the abort", c));
+    end
+    expect_run(1'b0, INT_W'((1 << INT_DONE) | (1 << INT_FAIL)), "abort with every group running");
+
+    // Group 0 fills the budget, so group 1 waits: the ABORT finds one running and one pending
+    reg_write_ok(REG_TOGGLE_BUDGET, width[0]);
+    set_groups(8'b0000_0011, PROG_MARCH_CM, MODE_REPAIRED);
+    start_run();
+    wait_clk(200);
+    expect_group(0, GSTATE_RUNNING, "group 0 within the budget");
+    expect_group(1, GSTATE_PENDING, "group 1 past the budget left");
+    abort_and_wait("abort with a pending group");
+    expect_group(0, GSTATE_ABORTED, "abort with a pending group");
+    expect_group(1, GSTATE_ABORTED, "abort with a pending group");
+    expect_run(1'b0, INT_W'((1 << INT_DONE) | (1 << INT_FAIL)), "abort with a pending group");
+
+    // A timeout shorter than March C- on group 7 ends it alone
+    reg_write_ok(REG_TOGGLE_BUDGET, 32'hFFFF);
+    set_groups(8'b1100_0000, PROG_MARCH_CM, MODE_REPAIRED);
+    set_group(7, 1'b1, PROG_MARCH_CM, MODE_REPAIRED, 1'b0, 100);
+    run_and_wait(100000, pass);
+    expect_group(6, GSTATE_PASS, "timeout of group 7");
+    expect_group(7, GSTATE_TIMEOUT, "timeout of group 7");
+    expect_run(1'b0, INT_W'((1 << INT_DONE) | (1 << INT_FAIL) | (1 << INT_TIMEOUT)),
+               "timeout of group 7");
+
+    // A group wider than the whole budget is skipped and the others run
+    reg_write_ok(REG_TOGGLE_BUDGET, width[7]);
+    set_groups(8'b1000_0001, PROG_MARCH_CM, MODE_REPAIRED);
+    clear_err_status();
+    run_and_wait(100000, pass);
+    expect_group(0, GSTATE_SKIPPED, "group 0 over the budget");
+    expect_group(7, GSTATE_PASS, "group 7 within the budget");
+    expect_err_status(32'(1 << ERR_OVER_BUDGET), "group 0 over the budget");
+    clear_err_status();
+    expect_run(1'b0, INT_W'((1 << INT_DONE) | (1 << INT_FAIL)), "group 0 over the budget");
+  endtask
+endclass
+
+// FIFO FULL IN BOTH MODES AT ONCE ON THE DEFAULT BUILD
+class amb_test_fifo_full_modes extends amb_access_test;
+  localparam int unsigned FAIL_WORDS = 16;
+  localparam int unsigned READS = 4;
+
+  // Zero every word, then nonzero data in the first FAIL_WORDS words of every collar
+  task automatic prepare(ref logic [MAX_DATA_W-1:0] data[][$]);
+    string zero[$];
+    bit pass;
+    zero.push_back("up w0");
+    load_program(1, 8, zero);
+    set_groups('1, PROG_USER0 + 1, MODE_REPAIRED);
+    run_and_wait(200000, pass);
+    check(pass, "the zeroing run failed");
+    data = new[cfg.num_collars];
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      for (int unsigned a = 0; a < FAIL_WORDS; a++) begin
+        logic [MAX_DATA_W-1:0] value;
+        do begin
+          for (int k = 0; k < 5; k++) value[32*k+:32] = $urandom;
+          value &= env.func[c].data_mask();
+        end while (value == '0);
+        data[c].push_back(value);
+        env.func[c].push_write(a, value);
+      end
+    end
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) env.func[c].wait_idle();
+  endtask
+
+  // Half of the groups diagnostic, the other half production, all running at once
+  task automatic run_mixed(input logic [MAX_GROUPS-1:0] diag, ref logic [MAX_DATA_W-1:0] data[][$]);
+    amb_fail_t expected[][$];
+    amb_fail_t got[][$];
+    amb_fail_t drained[$];
+    logic [31:0] value;
+    logic [31:0] overflow;
+    int unsigned kept;
+    int unsigned produced;
+    bit pass;
+
+    expected = new[cfg.num_collars];
+    got = new[cfg.num_collars];
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      expect_read_records(c, READS, data[c], expected[c]);
+    command(CMD_FIFO_CLEAR);
+    check(!last_err, "FIFO_CLEAR rejected");
+    for (int unsigned g = 0; g < int'(cfg.num_groups); g++)
+      set_group(g, 1'b1, PROG_USER0, MODE_REPAIRED, diag[g], diag[g] ? 32'd50_000_000 : 0);
+    start_run();
+
+    // Drain while the diagnostic collars wait, then the records that trail the run
+    forever begin
+      status(value);
+      fifo_drain(drained, VIA_APB, 64);
+      if (!value[ST_BUSY]) break;
+    end
+    wait_clk(1100);
+    fifo_drain(drained);
+    wait_done(1000, pass);
+    check(!pass, "a run with failing reads reports pass");
+
+    foreach (drained[i]) got[drained[i].collar].push_back(drained[i]);
+    reg_read(REG_FIFO_OVERFLOW, overflow);
+    kept = 0;
+    produced = 0;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      int unsigned next;
+      bit diag_collar;
+      diag_collar = diag[cfg.shape[c].group];
+      reg_expect(collar_reg(c, 1), FAIL_WORDS * READS, '1, VIA_APB, $sformatf(
+                 "FAIL_COUNT of collar %0d", c));
+      if (diag_collar) begin
+        reg_expect(collar_reg(c, 2), 0, '1, VIA_APB, $sformatf(
+                   "DROP_COUNT of diagnostic collar %0d", c));
+        check(got[c].size() == expected[c].size(), $sformatf(
+              "diagnostic collar %0d: %0d records, expected %0d", c, got[c].size(),
+              expected[c].size()));
+        foreach (got[c][i]) begin
+          if (i < expected[c].size() && got[c][i] != expected[c][i]) begin
+            error($sformatf("diagnostic collar %0d record %0d is %s, expected %s", c, i,
+                            rec_text(got[c][i]), rec_text(expected[c][i])));
+            break;
+          end
+        end
+        continue;
+      end
+      // Production: the kept records are the expected ones in order with gaps
+      next = 0;
+      foreach (got[c][i]) begin
+        while (next < expected[c].size() && expected[c][next] != got[c][i]) next++;
+        if (next == expected[c].size()) begin
+          error($sformatf("production collar %0d record %0d %s is out of order or unexpected", c,
+                          i, rec_text(got[c][i])));
+          break;
+        end
+        next++;
+      end
+      kept += got[c].size();
+      produced += expected[c].size();
+    end
+    check(kept + overflow == produced, $sformatf(
+          "production records: %0d kept and %0d counted as dropped, %0d produced", kept, overflow,
+          produced));
+    reg_read(REG_INT_STATUS, value);
+    check(value[INT_OVERFLOW] == (overflow != 0), $sformatf(
+          "INT_STATUS 0x%02h with FIFO_OVERFLOW %0d", value[INT_W-1:0], overflow));
+    reg_write_ok(REG_INT_STATUS, '1);
+  endtask
+
+  virtual task run();
+    logic [MAX_DATA_W-1:0] data[][$];
+    reg_write_ok(REG_TOGGLE_BUDGET, 32'hFFFF);
+    prepare(data);
+    load_read_program(READS);
+    run_mixed(8'b0000_1111, data);
+    run_mixed(8'b1111_0000, data);
+  endtask
+endclass
+
+// HAMMER COUNTS 0 AND 1, PAUSE 0, AND AN INVERSE WRITE WITHOUT A READ
+class amb_test_run_params extends amb_access_test;
+  virtual task run();
+    string elems[$];
+    bit pass;
+    int unsigned group;
+    elems.push_back("up w0");
+    elems.push_back("up hr0 hw1");
+    elems.push_back("pause");
+    elems.push_back("up r1 i0");
+    elems.push_back("up i0");
+    elems.push_back("up r1");
+    load_program(0, 0, elems);
+
+    // The group of the last collar, smallest in the default build
+    group = cfg.shape[cfg.num_collars-1].group;
+    for (int unsigned hammer = 0; hammer < 2; hammer++) begin
+      reg_write_ok(REG_HAMMER_COUNT, hammer);
+      reg_write_ok(REG_PAUSE_CYCLES, 0);
+      set_groups(MAX_GROUPS'(1) << group, PROG_USER0, MODE_REPAIRED);
+      run_and_wait(100000, pass);
+      check(pass, $sformatf("HAMMER_COUNT %0d, PAUSE_CYCLES 0: the run failed", hammer));
+      // Per word: w0, two hammers of at least one access, r1 and i0, i0, r1
+      for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+        if (cfg.shape[c].group != group) continue;
+        reg_expect(collar_reg(c, 3), cfg.shape[c].words * 7, '1, VIA_APB, $sformatf(
+                   "OP_COUNT of collar %0d with HAMMER_COUNT %0d", c, hammer));
+      end
+    end
+  endtask
+endclass
+
 // FIFO DRAINED THROUGH BOTH MASTERS (DR-10)
 class amb_test_fifo_drain_mixed extends amb_access_test;
   virtual task run();
@@ -1449,6 +1822,8 @@ class amb_test_openocd_march extends amb_access_test;
     string port_file;
     int unsigned commands;
     logic [31:0] value;
+    amb_tap_follower follower;
+    amb_tap_state_e paused[4] = '{TS_PAUSE_IR, TS_EXIT2_IR, TS_PAUSE_DR, TS_EXIT2_DR};
     if (!$value$plusargs("BITBANG_PORT_FILE=%s", port_file)) begin
       error("openocd_march needs +BITBANG and +BITBANG_PORT_FILE");
       return;
@@ -1459,9 +1834,19 @@ class amb_test_openocd_march extends amb_access_test;
     env.vif.trst_n = 1'b1;
     env.release_core();
     env.wait_clk(20);
+    follower = new(env.vif);
+    fork
+      follower.run();
+    join_none
     env.bitbang_serve(port_file, commands);
     info($sformatf("OpenOCD sent %0d pin changes", commands));
     check(commands > 1000, "OpenOCD changed the pins fewer than 1000 times");
+
+    // The script's scans end in Pause-IR and Pause-DR and leave them through Exit2
+    foreach (paused[i]) begin
+      info($sformatf("%s: %0d cycles", paused[i].name(), follower.count(paused[i])));
+      check(follower.count(paused[i]) > 0, $sformatf("OpenOCD never took %s", paused[i].name()));
+    end
 
     // What the script did must show in the registers
     status(value);
@@ -1514,6 +1899,22 @@ function automatic amb_test_base amb_access_test_create(string name);
     end
     "tap_poll": begin
       amb_test_tap_poll t = new();
+      return t;
+    end
+    "tap_pause": begin
+      amb_test_tap_pause t = new();
+      return t;
+    end
+    "group_end_states": begin
+      amb_test_group_end_states t = new();
+      return t;
+    end
+    "fifo_full_modes": begin
+      amb_test_fifo_full_modes t = new();
+      return t;
+    end
+    "run_params": begin
+      amb_test_run_params t = new();
       return t;
     end
     "fifo_drain_mixed": begin

@@ -14,12 +14,17 @@ proc amb_value {text} {
   return [expr "0x$text"]
 }
 
-# One register access: start, then capture-only scans until the result shows
+# One register access: start, then capture-only scans until the result shows. The instruction
+# waits in Pause-IR. The start is shifted in two parts: the first ends in Pause-DR, and the second
+# goes on from there through Exit2-DR and Shift-DR without a capture. Each poll waits in Pause-DR
+# and reaches Update-DR through Exit2-DR by an explicit path.
 proc amb_access {write addr data} {
-  irscan amb.tap 0x8
-  drscan amb.tap 1 1 1 $write 16 $addr 32 $data
+  irscan amb.tap 0x8 -endstate IRPAUSE
+  drscan amb.tap 1 1 1 $write 16 $addr -endstate DRPAUSE
+  drscan amb.tap 32 $data
   for {set poll 0} {$poll < 500} {incr poll} {
-    set capture [drscan amb.tap 1 0 1 0 16 0 32 0]
+    set capture [drscan amb.tap 1 0 1 0 16 0 32 0 -endstate DRPAUSE]
+    pathmove DRPAUSE DREXIT2 DRUPDATE IDLE
     if {[amb_value [lindex $capture 0]]} {
       set error_bit [amb_value [lindex $capture 1]]
       set flags [amb_value [lindex $capture 2]]
@@ -32,9 +37,10 @@ proc amb_access {write addr data} {
   amb_fail [format "access to 0x%04x never ready" $addr]
 }
 
-# IDCODE
+# IDCODE, left in Pause-DR and taken to Run-Test/Idle by runtest
 irscan amb.tap 0x2
-set idcode [amb_value [drscan amb.tap 32 0]]
+set idcode [amb_value [drscan amb.tap 32 0 -endstate DRPAUSE]]
+runtest 2
 if {$idcode != 0x1a3b1001} {
   amb_fail [format "IDCODE 0x%08x" $idcode]
 }

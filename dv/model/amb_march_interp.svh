@@ -1,13 +1,20 @@
 // MARCH INTERPRETER
 // Runs a program over the faulty arrays of one collar as the collar engine would issue it: one
 // access per cycle inside an element, boundary_gap idle cycles between elements, pause elements
-// idle for the programmed time. It returns the fail records in issue order.
+// idle for the programmed time. It returns the fail records in issue order. With a repair state
+// set, repaired-mode accesses are steered as the collar steers them: the CAM first, then the
+// spare row, then the IO shift.
 class amb_march_interp;
   typedef struct {
     longint cycle;
     bit write;
     int unsigned addr;
     amb_word_t data;  // written, or expected by a read
+    bit cam;  // served by a CAM entry, no macro access
+    bit in_spare;  // spare-row macro
+    int unsigned word;  // macro word
+    amb_word_t io_data;  // written data as placed on the IOs
+    amb_word_t io_mask;  // IOs written
   } amb_access_t;
 
   amb_shape_t shape;
@@ -27,6 +34,15 @@ class amb_march_interp;
   bit log_on;  // keep every access in access_log
   amb_access_t access_log[$];
 
+  // Active repair state, used in repaired mode when repair_on is set
+  amb_repair_t repair;
+  bit repair_on;
+  amb_word_t cam_data[MAX_SPARE_WORDS];
+  int unsigned data_io[];  // IO that carries data bit i
+  amb_word_t data_io_mask;
+  amb_word_t listed_io_mask;  // IOs taken out by the column entries
+  amb_mode_e run_mode;
+
   function new(amb_shape_t shape, int unsigned collar, amb_fault_array main_start,
                amb_fault_array spare_start = null);
     this.shape = shape;
@@ -40,6 +56,9 @@ class amb_march_interp;
     repaired_writes_spare_ios = 1'b0;
     swap_row_column = 1'b0;
     log_on = 1'b0;
+    repair = '0;
+    repair_on = 1'b0;
+    run_mode = MODE_RAW;
   endfunction
 
   // SHAPE
@@ -88,6 +107,69 @@ class amb_march_interp;
   function int unsigned phys_row(int unsigned addr);
     if (addr >= depth()) return depth() / mux() + (addr - depth()) / mux();
     return scramble_row(addr / mux());
+  endfunction
+
+  // REPAIR STEERING
+  function void set_repair(amb_repair_t state);
+    repair = state;
+    repair_on = 1'b1;
+  endfunction
+
+  function bit steering(amb_mode_e mode);
+    return repair_on && mode == MODE_REPAIRED;
+  endfunction
+
+  // Data bit i goes to the i-th IO that no column entry lists
+  function void build_io_map();
+    int unsigned count = 0;
+    listed_io_mask = '0;
+    data_io_mask = '0;
+    for (int k = 0; k < int'(shape.spare_cols); k++)
+      if (repair.col_valid[k]) listed_io_mask[repair.col[k]] = 1'b1;
+    data_io = new[shape.data_bits];
+    for (int unsigned io = 0; io < io_w() && count < int'(shape.data_bits); io++) begin
+      if (listed_io_mask[io]) continue;
+      data_io[count] = io;
+      data_io_mask[io] = 1'b1;
+      count++;
+    end
+  endfunction
+
+  function amb_word_t to_ios(amb_word_t data);
+    amb_word_t value = '0;
+    foreach (data_io[i]) value[data_io[i]] = data[i];
+    return value;
+  endfunction
+
+  function amb_word_t from_ios(amb_word_t value);
+    amb_word_t data = '0;
+    foreach (data_io[i]) data[i] = value[data_io[i]];
+    return data;
+  endfunction
+
+  function int cam_entry(int unsigned addr);
+    for (int k = 0; k < int'(shape.spare_words); k++)
+      if (repair.word_valid[k] && int'(repair.word[k]) == int'(addr)) return k;
+    return -1;
+  endfunction
+
+  // Macro word that an access reaches; cam is the CAM entry that serves it instead, or -1
+  function int unsigned target(int unsigned addr, amb_mode_e mode, output bit in_spare,
+                               output int cam);
+    cam = -1;
+    if (steering(mode)) begin
+      int unsigned row;
+      cam = cam_entry(addr);
+      in_spare = 1'b0;
+      if (cam >= 0) return 0;
+      row = scramble_row(addr / mux());
+      for (int k = 0; k < int'(shape.spare_rows); k++)
+        if (repair.row_valid[k] && int'(repair.row[k]) == int'(row)) begin
+          in_spare = 1'b1;
+          return k * mux() + addr % mux();
+        end
+    end
+    return phys_word(addr, in_spare);
   endfunction
 
   // ADDRESS ORDER
@@ -249,23 +331,37 @@ class amb_march_interp;
   endfunction
 
   // ACCESSES
-  function void log_access(bit write, int unsigned addr, amb_word_t data);
+  function void log_access(bit write, int unsigned addr, amb_word_t data, bit cam,
+                           bit in_spare, int unsigned word, amb_word_t io_data,
+                           amb_word_t io_mask);
     amb_access_t entry;
     if (!log_on) return;
     entry.cycle = cycle;
     entry.write = write;
     entry.addr = addr;
     entry.data = data;
+    entry.cam = cam;
+    entry.in_spare = in_spare;
+    entry.word = word;
+    entry.io_data = io_data;
+    entry.io_mask = io_mask;
     access_log.push_back(entry);
   endfunction
 
+  // Read data in data-bit order
   function amb_word_t do_read(int unsigned addr, amb_word_t expected);
     bit in_spare;
+    int cam;
     int unsigned word;
     amb_word_t value;
-    log_access(1'b0, addr, expected);
-    word = phys_word(addr, in_spare);
-    value = in_spare ? spare_array.read(cycle, word) : main_array.read(cycle, word);
+    word = target(addr, run_mode, in_spare, cam);
+    log_access(1'b0, addr, expected, cam >= 0, in_spare, word, '0, '0);
+    if (cam >= 0) begin
+      value = cam_data[cam];
+    end else begin
+      value = in_spare ? spare_array.read(cycle, word) : main_array.read(cycle, word);
+      if (steering(run_mode)) value = from_ios(value);
+    end
     cycle++;
     accesses++;
     return value;
@@ -273,14 +369,29 @@ class amb_march_interp;
 
   function void do_write(int unsigned addr, amb_word_t data, amb_mode_e mode);
     bit in_spare;
+    int cam;
     int unsigned word;
     amb_word_t mask;
-    word = phys_word(addr, in_spare);
-    mask = (mode == MODE_RAW || repaired_writes_spare_ios) ?
-        (amb_word_t'(1) << io_w()) - 1 : compare_mask(mode);
-    log_access(1'b1, addr, data);
-    if (in_spare) spare_array.write(cycle, word, data, mask);
-    else main_array.write(cycle, word, data, mask);
+    amb_word_t io_data;
+    word = target(addr, mode, in_spare, cam);
+    if (cam >= 0) begin
+      cam_data[cam] = data & compare_mask(mode);
+      log_access(1'b1, addr, data, 1'b1, 1'b0, 0, '0, '0);
+      cycle++;
+      accesses++;
+      return;
+    end
+    if (steering(mode)) begin
+      mask = data_io_mask;
+      io_data = to_ios(data);
+    end else begin
+      mask = (mode == MODE_RAW || repaired_writes_spare_ios) ?
+          (amb_word_t'(1) << io_w()) - 1 : compare_mask(mode);
+      io_data = data;
+    end
+    log_access(1'b1, addr, data, 1'b0, in_spare, word, io_data & mask, mask);
+    if (in_spare) spare_array.write(cycle, word, io_data, mask);
+    else main_array.write(cycle, word, io_data, mask);
     cycle++;
     accesses++;
   endfunction
@@ -293,11 +404,14 @@ class amb_march_interp;
     access_log.delete();
     cycle = 0;
     accesses = 0;
+    foreach (cam_data[k]) cam_data[k] = '0;
+    if (repair_on) build_io_map();
   endfunction
 
   function void run(amb_march_prog prog, amb_mode_e mode);
     amb_word_t mask;
     int unsigned repeats;
+    run_mode = mode;
     prepare();
     mask = compare_mask(mode);
     repeats = param.hammer_count == 0 ? 1 : int'(param.hammer_count);
@@ -394,6 +508,8 @@ class amb_march_interp;
     alone.boundary_gaps = boundary_gaps;
     alone.repaired_writes_spare_ios = repaired_writes_spare_ios;
     alone.swap_row_column = swap_row_column;
+    alone.repair = repair;
+    alone.repair_on = repair_on;
     return alone;
   endfunction
 

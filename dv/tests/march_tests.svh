@@ -16,6 +16,7 @@ class amb_march_test_base extends amb_test_base;
   bit saw_stall;
   bit saw_full;
   int unsigned expected_total;  // records the model predicted in compare_collar calls
+  amb_repair_t active_repair[int unsigned];  // repair state the collar steers by, where set
 
   // ARRAYS
   function amb_fault_array main_array(int unsigned c);
@@ -51,6 +52,7 @@ class amb_march_test_base extends amb_test_base;
     amb_march_interp model;
     model = new(cfg.shape[c], c, main_start[c], spare_start[c]);
     model.param = run_param;
+    if (active_repair.exists(c)) model.set_repair(active_repair[c]);
     return model;
   endfunction
 
@@ -330,12 +332,16 @@ class amb_march_test_base extends amb_test_base;
     amb_fault_array spare = spare_array(c);
     amb_fault_array::amb_port_access_t observed[$];
     bit observed_spare[$];
+    amb_march_interp::amb_access_t expected[$];
     amb_word_t write_mask;
+    amb_word_t care;
+    bit steered;
     int unsigned m = 0;
     int unsigned k = 0;
     int errors = 0;
     model.log_on = 1'b1;
     model.run(prog, mode);
+    steered = model.steering(mode);
     while (m < main.access_log.size() || (spare != null && k < spare.access_log.size())) begin
       if (spare == null || k >= spare.access_log.size() ||
           (m < main.access_log.size() && main.access_log[m].cycle <= spare.access_log[k].cycle)) begin
@@ -348,29 +354,37 @@ class amb_march_test_base extends amb_test_base;
         k++;
       end
     end
+    // Accesses served by the CAM never reach a macro
+    foreach (model.access_log[i]) if (!model.access_log[i].cam) expected.push_back(model.access_log[i]);
     write_mask = mode == MODE_RAW ? main.io_mask() : (amb_word_t'(1) << cfg.shape[c].data_bits) - 1;
-    check(observed.size() == model.access_log.size(), $sformatf(
+    // Under an IO shift the value and the mask of a listed IO are not specified
+    care = steered ? main.io_mask() & ~model.listed_io_mask : main.io_mask();
+    check(observed.size() == expected.size(), $sformatf(
           "collar %0d %s: %0d macro accesses, the model makes %0d", c, prog.name,
-          observed.size(), model.access_log.size()));
-    for (int unsigned i = 0; i < observed.size() && i < model.access_log.size(); i++) begin
-      bit in_spare;
-      int unsigned word = model.phys_word(model.access_log[i].addr, in_spare);
-      bit same = observed[i].write == model.access_log[i].write && observed[i].word == word &&
-          observed_spare[i] == in_spare;
-      if (same && observed[i].write)
-        same = observed[i].mask == write_mask &&
-            observed[i].data == (model.access_log[i].data & write_mask);
+          observed.size(), expected.size()));
+    for (int unsigned i = 0; i < observed.size() && i < expected.size(); i++) begin
+      bit same = observed[i].write == expected[i].write && observed[i].word == expected[i].word &&
+          observed_spare[i] == expected[i].in_spare;
+      if (same && observed[i].write) begin
+        if (steered)
+          same = (observed[i].mask & care) == expected[i].io_mask &&
+              (observed[i].data & expected[i].io_mask) == expected[i].io_data;
+        else
+          same = observed[i].mask == write_mask &&
+              observed[i].data == (expected[i].data & write_mask);
+      end
       if (!same) begin
         errors++;
         if (errors <= 5)
           error($sformatf({"collar %0d %s: access %0d is %s %s word %0d data %0h mask %0h, the ",
-                           "model makes %s of address %0d (%s word %0d) data %0h"}, c, prog.name,
-                          i, observed[i].write ? "write" : "read",
+                           "model makes %s of address %0d (%s word %0d) data %0h mask %0h"}, c,
+                          prog.name, i, observed[i].write ? "write" : "read",
                           observed_spare[i] ? "spare" : "main", observed[i].word,
                           observed[i].data, observed[i].mask,
-                          model.access_log[i].write ? "write" : "read",
-                          model.access_log[i].addr, in_spare ? "spare" : "main", word,
-                          model.access_log[i].data & write_mask));
+                          expected[i].write ? "write" : "read", expected[i].addr,
+                          expected[i].in_spare ? "spare" : "main", expected[i].word,
+                          steered ? expected[i].io_data : expected[i].data & write_mask,
+                          steered ? expected[i].io_mask : write_mask));
       end
     end
     check(errors == 0, $sformatf("collar %0d %s: %0d macro accesses differ from the model", c,
@@ -1026,6 +1040,339 @@ class amb_test_march_hammer_pause extends amb_march_test_base;
   endtask
 endclass
 
+// ADDRESS ORDERS IN REPAIRED MODE
+// A collar with spare rows and spare columns (scrambled rows first) and a collar with spare words
+// (a depth that is not a power of two first) have every spare row and column in use and six CAM
+// words, from a fuse image loaded at power-up, and so does every other collar of their groups.
+// The walking base lies in a replaced row and in a CAM word, with its partners. Faults sit on
+// every replaced row, every IO taken out and every CAM word. A program of complement, Gray, LFSR
+// and walking elements, up and down, row-fast and column-fast, over solid, 55/AA and
+// checkerboard backgrounds runs in repaired mode on their groups. Every macro access must be the
+// one the model steers, none may reach a replaced row or a CAM word at the main macro, and no
+// record may appear. A second run adds one stuck cell outside the replaced lines of each of the
+// two collars and must give exactly the records the model predicts for it.
+class amb_test_march_repaired_orders extends amb_march_test_base;
+  function new();
+    manual_power = 1'b1;
+  endfunction
+
+  static function amb_march_prog orders_prog();
+    amb_march_prog p = new("repaired orders");
+    p.add(ORDER_UP, "w0", BG_SOLID, AMODE_BINARY, 1'b0);
+    p.add(ORDER_UP, "r0,w1", BG_SOLID, AMODE_COMPLEMENT, 1'b0);
+    p.add(ORDER_DOWN, "r1,w0", BG_SOLID, AMODE_COMPLEMENT, 1'b0);
+    p.add(ORDER_UP, "r0,w1", BG_SOLID, AMODE_COMPLEMENT, 1'b1);
+    p.add(ORDER_DOWN, "r1,w0", BG_SOLID, AMODE_COMPLEMENT, 1'b1);
+    p.add(ORDER_UP, "r0,w1", BG_SOLID, AMODE_GRAY, 1'b0);
+    p.add(ORDER_DOWN, "r1,w0", BG_SOLID, AMODE_GRAY, 1'b1);
+    p.add(ORDER_UP, "r0,w1", BG_SOLID, AMODE_LFSR, 1'b1);
+    p.add(ORDER_DOWN, "r1,w0", BG_SOLID, AMODE_LFSR, 1'b0);
+    p.add(ORDER_UP, "r0,w1,r1,w0", BG_SOLID, AMODE_WALKING, 1'b0);
+    p.add(ORDER_DOWN, "r0,w1,r1,w0", BG_SOLID, AMODE_WALKING, 1'b1);
+    // 55/AA data differs from bit to bit, so a wrong IO shift changes what the macro holds
+    p.add(ORDER_DOWN, "w0", BG_PAIR_55AA, AMODE_COMPLEMENT, 1'b1);
+    p.add(ORDER_UP, "r0,w1", BG_PAIR_55AA, AMODE_COMPLEMENT, 1'b1);
+    p.add(ORDER_DOWN, "r1", BG_PAIR_55AA, AMODE_COMPLEMENT, 1'b1);
+    p.add(ORDER_UP, "w1", BG_PAIR_55AA, AMODE_LFSR, 1'b0);
+    p.add(ORDER_DOWN, "r1,w0", BG_PAIR_55AA, AMODE_LFSR, 1'b0);
+    p.add(ORDER_UP, "r0", BG_PAIR_55AA, AMODE_LFSR, 1'b0);
+    p.add(ORDER_DOWN, "w0", BG_PAIR_55AA, AMODE_GRAY, 1'b0);
+    p.add(ORDER_UP, "r0,w1", BG_PAIR_55AA, AMODE_GRAY, 1'b0);
+    p.add(ORDER_DOWN, "r1", BG_PAIR_55AA, AMODE_GRAY, 1'b0);
+    p.add(ORDER_UP, "w1", BG_CHECKER, AMODE_COMPLEMENT, 1'b0);
+    p.add(ORDER_DOWN, "r1,w0", BG_CHECKER, AMODE_COMPLEMENT, 1'b0);
+    p.add(ORDER_UP, "r0", BG_CHECKER, AMODE_GRAY, 1'b0);
+    return p;
+  endfunction
+
+  logic [MAX_GROUPS-1:0] groups;
+  int rowcol_collar;
+  int word_collar;
+
+  function bit in_groups(int unsigned c);
+    return groups[cfg.shape[c].group];
+  endfunction
+
+  // COLLARS
+  // Spare rows and columns: scrambled rows first, then the most spares, at most 1,024 words.
+  // Spare words: a depth that is not a power of two first, then the deepest.
+  function void pick_collars();
+    rowcol_collar = -1;
+    word_collar = -1;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      amb_shape_t s = cfg.shape[c];
+      if (s.words > 1024) continue;
+      if (s.spare_rows != 0 && s.spare_cols != 0) begin
+        if (rowcol_collar < 0) rowcol_collar = c;
+        else begin
+          amb_shape_t best = cfg.shape[rowcol_collar];
+          bit better = (s.scramble_bits != 0) && (best.scramble_bits == 0);
+          if ((s.scramble_bits != 0) == (best.scramble_bits != 0))
+            better = int'(s.spare_rows) + int'(s.spare_cols) >
+                int'(best.spare_rows) + int'(best.spare_cols);
+          if (better) rowcol_collar = c;
+        end
+      end
+      if (s.spare_words != 0) begin
+        if (word_collar < 0) word_collar = c;
+        else begin
+          amb_shape_t best = cfg.shape[word_collar];
+          bit odd = (s.words & (s.words - 1)) != 0;
+          bit best_odd = (best.words & (best.words - 1)) != 0;
+          if ((odd && !best_odd) || (odd == best_odd && s.words > best.words)) word_collar = c;
+        end
+      end
+    end
+    groups = '0;
+    if (rowcol_collar >= 0) groups[cfg.shape[rowcol_collar].group] = 1'b1;
+    if (word_collar >= 0) groups[cfg.shape[word_collar].group] = 1'b1;
+  endfunction
+
+  // REPAIR STATES
+  // Every spare row and column in use and up to six CAM words. Row entry 0 replaces the row of
+  // the walking base, and the next ones the rows of its partners; the CAM holds the base and
+  // its first partners.
+  function amb_repair_t make_state(int unsigned c, int unsigned base);
+    amb_shape_t s = cfg.shape[c];
+    amb_repair_map mapping = new(s);
+    amb_repair_t state = '0;
+    int unsigned rows[$];
+    int unsigned ios[$];
+    int unsigned words[$];
+    int unsigned candidates[$];
+    bit used[int unsigned];
+    candidates.push_back(base / s.mux);
+    for (int unsigned j = 0; base + (1 << j) < s.words; j++)
+      candidates.push_back((base + (1 << j)) / s.mux);
+    while (rows.size() < int'(s.spare_rows)) begin
+      int unsigned row = candidates.size() != 0 ? mapping.scramble_row(candidates.pop_front()) :
+          $urandom_range(shape_rows(s) - 1);
+      if (!used.exists(row)) begin
+        used[row] = 1'b1;
+        rows.push_back(row);
+      end
+    end
+    foreach (rows[k]) begin
+      state.row_valid[k] = 1'b1;
+      state.row[k] = MAX_ROW_W'(rows[k]);
+    end
+    // One column entry always takes out a data IO, so the data bits above it move
+    used.delete();
+    while (ios.size() < int'(s.spare_cols)) begin
+      int unsigned io = ios.size() == 0 ? $urandom_range(int'(s.data_bits) - 1) :
+          $urandom_range(shape_io_w(s) - 1);
+      if (!used.exists(io)) begin
+        used[io] = 1'b1;
+        ios.push_back(io);
+      end
+    end
+    ios.sort();
+    foreach (ios[k]) begin
+      state.col_valid[k] = 1'b1;
+      state.col[k] = IO_IDX_W'(ios[k]);
+    end
+    used.delete();
+    for (int unsigned j = 0; words.size() < 6 && words.size() < int'(s.spare_words); j++) begin
+      int unsigned word;
+      if (j == 0) word = base;
+      else if (j < 5 && base + (1 << (j - 1)) < s.words) word = base + (1 << (j - 1));
+      else word = $urandom_range(int'(s.words) - 1);
+      if (!used.exists(word)) begin
+        used[word] = 1'b1;
+        words.push_back(word);
+      end
+    end
+    foreach (words[k]) begin
+      state.word_valid[k] = 1'b1;
+      state.word[k] = MAX_WORD_ADDR_W'(words[k]);
+    end
+    return state;
+  endfunction
+
+  task automatic expect_state(int unsigned c, amb_repair_t state);
+    bit [31:0] rows[4];
+    bit [31:0] cols[4];
+    bit [31:0] words[8];
+    logic [31:0] value;
+    bit same = 1'b1;
+    amb_state_words(state, rows, cols, words);
+    reg_read(REG_COLLAR_WINDOW + 16'(256 * c + 4 * 6), value);
+    same &= value[15:0] == {state.word_valid, state.col_valid, state.row_valid};
+    for (int k = 0; k < 16; k++) begin
+      bit [31:0] want = k < 4 ? rows[k] : (k < 8 ? cols[k-4] : words[k-8]);
+      reg_read(REG_COLLAR_WINDOW + 16'(256 * c + 4 * (24 + k)), value);
+      same &= value == want;
+    end
+    check(same, $sformatf("collar %0d: active repair after the load is not%s", c,
+                          amb_state_text(state)));
+  endtask
+
+  // FAULTS ON WHAT THE REPAIR REPLACES
+  function void fault_replaced(int unsigned c);
+    amb_shape_t s = cfg.shape[c];
+    amb_fault_array array = main_array(c);
+    amb_repair_map mapping = new(s);
+    amb_repair_t state = active_repair[c];
+    for (int k = 0; k < int'(s.spare_rows); k++) begin
+      amb_fault_row_stuck fault;
+      if (!state.row_valid[k]) continue;
+      fault = new(state.row[k], s.mux, shape_io_w(s));
+      array.inject(fault);
+    end
+    for (int k = 0; k < int'(s.spare_cols); k++) begin
+      amb_fault_io_stuck fault;
+      if (!state.col_valid[k]) continue;
+      fault = new(state.col[k], random_bit());
+      array.inject(fault);
+    end
+    for (int k = 0; k < int'(s.spare_words); k++) begin
+      if (!state.word_valid[k]) continue;
+      for (int v = 0; v < 2; v++) begin
+        amb_fault_stuck fault;
+        fault = new(mapping.physical_word(state.word[k]), $urandom_range(int'(s.data_bits) - 1),
+                    v[0]);
+        array.inject(fault);
+      end
+    end
+    foreach (array.faults[k]) info($sformatf("collar %0d: %s", c, array.faults[k].describe()));
+  endfunction
+
+  // One stuck cell on a data IO of a main word that no row entry and no CAM entry replaces
+  function void fault_outside(int unsigned c);
+    amb_shape_t s = cfg.shape[c];
+    amb_march_interp model = interp(c);
+    amb_fault_array array = main_array(c);
+    amb_fault_stuck fault;
+    int unsigned addr;
+    bit in_spare;
+    int cam;
+    int unsigned word;
+    model.build_io_map();
+    do begin
+      addr = $urandom_range(int'(s.words) - 1);
+      word = model.target(addr, MODE_REPAIRED, in_spare, cam);
+    end while (in_spare || cam >= 0);
+    fault = new(word, model.data_io[$urandom_range(int'(s.data_bits) - 1)], random_bit());
+    array.inject(fault);
+    info($sformatf("collar %0d: %s outside the replaced lines (address %0d)", c,
+                   fault.describe(), addr));
+  endfunction
+
+  // No main-macro access to a replaced row or a CAM word, no spare-row access to an unused row
+  function void check_barred(int unsigned c);
+    amb_shape_t s = cfg.shape[c];
+    amb_repair_map mapping = new(s);
+    amb_repair_t state = active_repair[c];
+    amb_fault_array main = main_array(c);
+    amb_fault_array spare = spare_array(c);
+    bit barred[int unsigned];
+    int unsigned hits = 0;
+    int unsigned spare_hits = 0;
+    for (int k = 0; k < int'(s.spare_rows); k++)
+      if (state.row_valid[k])
+        for (int unsigned m = 0; m < s.mux; m++) barred[int'(state.row[k]) * s.mux + m] = 1'b1;
+    for (int k = 0; k < int'(s.spare_words); k++)
+      if (state.word_valid[k]) barred[mapping.physical_word(state.word[k])] = 1'b1;
+    foreach (main.access_log[i]) if (barred.exists(main.access_log[i].word)) hits++;
+    if (spare != null)
+      foreach (spare.access_log[i])
+        if (!state.row_valid[spare.access_log[i].word / s.mux]) spare_hits++;
+    check(hits == 0, $sformatf("collar %0d: %0d accesses reached a replaced row or a CAM word", c,
+                               hits));
+    check(spare_hits == 0, $sformatf("collar %0d: %0d accesses reached an unused spare row", c,
+                                     spare_hits));
+  endfunction
+
+  task automatic run_orders(amb_march_prog prog, bit outside, string what);
+    bit pass;
+    int unsigned records[int unsigned];
+    expected_total = 0;
+    set_groups(groups, PROG_USER0, MODE_REPAIRED);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) if (in_groups(c)) port_log(c, 1'b1);
+    run_collect(budget_cycles(prog, MODE_REPAIRED, groups), pass);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      amb_march_interp model;
+      if (!in_groups(c)) continue;
+      model = interp(c);
+      model.run(prog, MODE_REPAIRED);
+      records[c] = model.records.size();
+      void'(compare_collar(c, prog, MODE_REPAIRED));
+      check_port_log(c, prog, MODE_REPAIRED);
+      check_barred(c);
+      port_log(c, 1'b0);
+      expect_collar_status(c, records[c] != 0);
+    end
+    check(pass == (expected_total == 0), $sformatf("%s: STATUS.PASS %0d with %0d records predicted",
+                                                   what, pass, expected_total));
+    if (!outside) begin
+      check(expected_total == 0, $sformatf("%s: the model predicts %0d records with every fault replaced",
+                                           what, expected_total));
+    end else begin
+      check(records[rowcol_collar] != 0, $sformatf(
+            "%s: the model predicts no record for the cell outside the repair of collar %0d", what,
+            rowcol_collar));
+      check(records[word_collar] != 0, $sformatf(
+            "%s: the model predicts no record for the cell outside the CAM of collar %0d", what,
+            word_collar));
+    end
+    expect_no_overflow();
+    info($sformatf("%s: %0d records predicted", what, expected_total));
+  endtask
+
+  virtual task run();
+    amb_march_prog prog = orders_prog();
+    amb_chain_map map = new(cfg);
+    amb_repair_t states[];
+    bit [31:0] image[$];
+    logic [31:0] value;
+    int unsigned base;
+    int unsigned smallest = 65536;
+    longint unsigned start;
+    pick_collars();
+    if (rowcol_collar < 0 || word_collar < 0) begin
+      error("repaired-mode orders need a collar with spare rows and columns and one with spare words");
+      return;
+    end
+    info($sformatf("collar %0d steers rows and IOs, collar %0d words, groups 0x%02h",
+                   rowcol_collar, word_collar, groups));
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (in_groups(c) && cfg.shape[c].words < smallest) smallest = cfg.shape[c].words;
+    base = $urandom_range(smallest / 2 - 1);
+    run_param.walk_base = MAX_RAW_ADDR_W'(base);
+
+    // Repair states through the fuse image
+    states = new[cfg.num_collars];
+    foreach (states[c]) begin
+      states[c] = '0;
+      if (in_groups(c) && shape_entries(cfg.shape[c]) != 0) begin
+        states[c] = make_state(c, base);
+        active_repair[c] = states[c];
+        info($sformatf("collar %0d repair:%s", c, amb_state_text(states[c])));
+      end
+    end
+    amb_fuse_image::encode(map, states, image);
+    env.fuse_burn(image);
+    env.power_up(1'b0);
+    start = env.vif.cycle;
+    forever begin
+      reg_read(REG_FUSE_STATUS, value);
+      if (!value[2] || env.vif.cycle - start > 20000) break;
+      wait_clk(16);
+    end
+    check(value[1:0] == FUSE_APPLIED && value[7:4] == FUSE_ERR_NONE, $sformatf(
+          "FUSE_STATUS 0x%08h after the power-up load, expected applied", value));
+    foreach (active_repair[c]) expect_state(c, active_repair[c]);
+    foreach (active_repair[c]) fault_replaced(c);
+
+    write_run_param();
+    load_model_program(0, 0, prog);
+    run_orders(prog, 1'b0, "faults on the replaced lines only");
+    fault_outside(rowcol_collar);
+    fault_outside(word_collar);
+    run_orders(prog, 1'b1, "one cell outside the replaced lines");
+  endtask
+endclass
+
 // REFERENCE MODEL KNOWN ANSWERS
 // Runs the model's own checks, so that a broken model cannot pass the tests above unnoticed.
 class amb_test_model_check extends amb_march_test_base;
@@ -1092,6 +1439,10 @@ function automatic amb_test_base amb_march_test_create(string name);
     end
     "march_hammer_pause": begin
       amb_test_march_hammer_pause test = new();
+      return test;
+    end
+    "march_repaired_orders": begin
+      amb_test_march_repaired_orders test = new();
       return test;
     end
     "march_keyon_throughput": begin

@@ -121,6 +121,91 @@ class amb_repair_test_base extends amb_test_base;
     return shape_rows(cfg.shape[c]);
   endfunction
 
+  // COLLARS OF THE BUILD
+  // Kind of a collar as far as repair goes: which spares it has, its scheme, port, latency and
+  // row scramble
+  function string repair_kind(int unsigned c);
+    amb_shape_t s = cfg.shape[c];
+    return $sformatf("%0d%0d%0d %s %s %0d %0d", s.spare_rows != 0, s.spare_cols != 0,
+                     s.spare_words != 0, s.bira.name(), s.port.name(), s.read_lat,
+                     s.scramble_bits != 0);
+  endfunction
+
+  // The first collar of every kind that has spares, at most limit of them: first one of each
+  // combination of spare rows, spare IOs and spare words, then the other kinds, in collar order
+  function void collars_by_kind(int unsigned limit, output int unsigned list[$]);
+    bit seen[string];
+    bit taken[int unsigned];
+    list.delete();
+    for (int pass = 0; pass < 2; pass++)
+      for (int unsigned c = 0; c < int'(cfg.num_collars) && list.size() < limit; c++) begin
+        string kind = repair_kind(c);
+        if (pass == 0) kind = kind.substr(0, 2);
+        if (shape_entries(cfg.shape[c]) == 0 || seen.exists(kind) || taken.exists(c)) continue;
+        seen[kind] = 1'b1;
+        seen[repair_kind(c)] = 1'b1;
+        taken[c] = 1'b1;
+        list.push_back(c);
+      end
+    list.sort();
+  endfunction
+
+  // Collar with spare rows and spare IOs and the fewest of them, the lowest number on a tie;
+  // -1 when the build has none
+  function int fewest_row_col_spares();
+    int best = -1;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      amb_shape_t s = cfg.shape[c];
+      if (s.spare_rows == 0 || s.spare_cols == 0) continue;
+      if (best < 0 || int'(s.spare_rows) * int'(s.spare_cols) <
+                      int'(cfg.shape[best].spare_rows) * int'(cfg.shape[best].spare_cols))
+        best = c;
+    end
+    return best;
+  endfunction
+
+  // A repairable mix for the collar's spares: a bad row while it has a spare row, a bad data IO
+  // while it has a spare IO, then up to two stuck cells in rows of their own and a coupling pair
+  // across a mux boundary while spares are left for them. Every fault then has a spare line of
+  // its own, so the map is repairable. WORD collars get up to five failing words.
+  function void repairable_faults(int unsigned c);
+    amb_shape_t s = cfg.shape[c];
+    int unsigned rows[$];
+    int unsigned left = int'(s.spare_rows) + int'(s.spare_cols);
+    int io = -1;
+    int unsigned cells;
+    if (s.spare_words != 0) begin
+      int unsigned words[$];
+      distinct(s.spare_words < 5 ? s.spare_words : 5, s.words, words);
+      foreach (words[k]) stuck_word(c, words[k]);
+      info($sformatf("collar %0d: %0d failing words", c, words.size()));
+      return;
+    end
+    distinct(3, rows_of(c), rows);
+    if (s.spare_rows != 0) begin
+      bad_row(c, rows[0]);
+      left--;
+    end
+    if (s.spare_cols != 0) begin
+      io = $urandom_range(int'(s.data_bits) - 1);
+      bad_io(c, io);
+      left--;
+    end
+    cells = left < 2 ? left : 2;
+    for (int unsigned k = 0; k < cells; k++) begin
+      int unsigned cell_io;
+      do cell_io = $urandom_range(shape_io_w(s) - 1); while (int'(cell_io) == io);
+      stuck_cell(c, rows[1+k], cell_io);
+    end
+    if (s.mux > 1 && left > cells) straddle(c, amb_cf_kind_e'(c % 2 == 0 ? CF_IDEMPOTENT : CF_INVERSION));
+  endfunction
+
+  // Most cycles a power-up load may take: the specification's limit on the default build, and
+  // only a hang limit on the others, whose loads are measured
+  function longint unsigned load_limit();
+    return build == BUILD_DEFAULT ? 4096 : 65536;
+  endfunction
+
   // Distinct random values below limit
   function void distinct(int unsigned count, int unsigned limit, output int unsigned values[$]);
     bit used[int unsigned];
@@ -577,52 +662,30 @@ class amb_repair_test_base extends amb_test_base;
 endclass
 
 // REPAIR OF MIXED FAULTS
-// Raw March C- with stuck cells, a whole bad row, a bad IO and a coupling pair across a mux
-// boundary on six collars; each result is checked against the model's fault map, applied, and
-// the collars pass a repaired-mode March C- and serve functional traffic without error.
+// Raw March C- with a bad row, a bad IO, stuck cells and a coupling pair across a mux boundary,
+// as each collar's spares allow, on the first collar of every repair kind of the build (spares,
+// scheme, port, latency, scramble); WORD collars get five failing words. Each result of the
+// run's groups is checked against the model's fault map, applied, and the faulty collars pass a
+// repaired-mode March C- and serve functional traffic without error. On the 65,536-word shape
+// the raw run and the retest are whole March C- passes, about 1.3 million cycles together.
 class amb_test_repair_apply_retest extends amb_repair_test_base;
   virtual task run();
-    int unsigned collars[$] = '{0, 2, 3, 4, 6, 9};
-    int unsigned ran[$] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9};
-    int unsigned rows[$];
+    int unsigned collars[$];
+    int unsigned ran[$];
+    logic [MAX_GROUPS-1:0] groups;
     amb_result_t results[];
     amb_repair_t states[];
     bit pass;
     bit none[int unsigned];
-    // Collar 0: bad row, bad IO, two stuck cells, a coupling pair
-    distinct(3, rows_of(0), rows);
-    bad_row(0, rows[0]);
-    bad_io(0, $urandom_range(71));
-    stuck_cell(0, rows[1], $urandom_range(75));
-    stuck_cell(0, rows[2], $urandom_range(75));
-    straddle(0, CF_IDEMPOTENT);
-    // Collar 2: bad IO and two stuck cells
-    distinct(2, rows_of(2), rows);
-    bad_io(2, $urandom_range(63));
-    stuck_cell(2, rows[0], $urandom_range(65));
-    stuck_cell(2, rows[1], $urandom_range(65));
-    // Collar 3 (1R1W): coupling pair across a mux boundary and a stuck cell
-    straddle(3, CF_INVERSION);
-    stuck_cell(3, $urandom_range(rows_of(3) - 1), $urandom_range(65));
-    // Collar 4: bad row and a stuck cell
-    distinct(2, rows_of(4), rows);
-    bad_row(4, rows[0]);
-    stuck_cell(4, rows[1], $urandom_range(38));
-    // Collar 6 (scrambled rows): two stuck IOs in one row and a stuck cell elsewhere
-    distinct(2, rows_of(6), rows);
-    begin
-      int unsigned ios[$];
-      distinct(2, 74, ios);
-      stuck_cell(6, rows[0], ios[0]);
-      stuck_cell(6, rows[0], ios[1]);
+    collars_by_kind(10, collars);
+    if (collars.size() == 0) begin
+      error("the build has no collar with spares");
+      return;
     end
-    stuck_cell(6, rows[1], $urandom_range(73));
-    // Collar 9 (WORD): five failing words
-    begin
-      int unsigned words[$];
-      distinct(5, 640, words);
-      foreach (words[k]) stuck_word(9, words[k]);
-    end
+    foreach (collars[k]) repairable_faults(collars[k]);
+    groups = groups_of(collars);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (groups[cfg.shape[c].group] && shape_entries(cfg.shape[c]) != 0) ran.push_back(c);
 
     march(collars, MODE_RAW, pass);
     check(!pass, "raw run with faults reports pass");
@@ -639,8 +702,9 @@ class amb_test_repair_apply_retest extends amb_repair_test_base;
               $sformatf("collar %0d: fault-free collar allocated spares", c));
       states[c] = results[c].state;
     end
-    for (int c = 10; c < int'(cfg.num_collars); c++) begin
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
       logic [31:0] status;
+      if (groups[cfg.shape[c].group]) continue;
       reg_read(REG_COLLAR_STATUS + 16'(4 * c), status);
       check(status[3:2] == 0, $sformatf("collar %0d outside the run: COLLAR_STATUS 0x%0h", c, status));
     end
@@ -691,74 +755,123 @@ class amb_test_dr05_spare_fault extends amb_repair_test_base;
 endclass
 
 // DR-14: A WORD-LINE FAULT THROUGH THE SPARE IO
-// Collar 7 (one spare row, one spare column): a bad row fails every IO including the spare IO,
-// and two more rows fail on one IO. Only the spare row for the bad row and the spare column for
-// the IO repair it, and the spare IO is usable because its only fault is in the replaced row.
+// The collar with spare rows and spare IOs and the fewest of them (R rows, C IOs): a bad row
+// fails every IO including the spare IOs, and each of C data IOs fails in R + 1 further rows.
+// The bad row has more faulty IOs than C and each of those IOs more faulty rows than R, so the
+// only repair is spare row 0 for the bad row and the C IOs taken out, and every spare IO must
+// then carry data although it is faulty in the replaced row.
 class amb_test_bira_spare_io_row_fault extends amb_repair_test_base;
   virtual task run();
-    int unsigned collars[$] = '{7};
+    int unsigned collars[$];
     int unsigned rows[$];
-    int unsigned io = $urandom_range(31);
+    int unsigned ios[$];
+    int c = fewest_row_col_spares();
     amb_result_t result;
     amb_repair_t expected = '0;
     amb_repair_t states[];
+    int unsigned spare_rows;
+    int unsigned spare_cols;
     bit pass;
     bit none[int unsigned];
-    distinct(3, rows_of(7), rows);
-    bad_row(7, rows[0]);
-    stuck_cell(7, rows[1], io);
-    stuck_cell(7, rows[2], io);
+    if (c < 0) begin
+      error("the build has no collar with spare rows and spare IOs");
+      return;
+    end
+    spare_rows = cfg.shape[c].spare_rows;
+    spare_cols = cfg.shape[c].spare_cols;
+    collars.push_back(c);
+    distinct(1 + spare_cols * (spare_rows + 1), rows_of(c), rows);
+    distinct(spare_cols, cfg.shape[c].data_bits, ios);
+    ios.sort();
+    info($sformatf("collar %0d: %0d spare rows and %0d spare IOs", c, spare_rows, spare_cols));
+    bad_row(c, rows[0]);
+    foreach (ios[j])
+      for (int unsigned k = 0; k <= spare_rows; k++)
+        stuck_cell(c, rows[1+j*(spare_rows+1)+k], ios[j]);
     march(collars, MODE_RAW, pass);
     model_maps();
-    check_result(7, 1, result);
+    check_result(c, 1, result);
     expected.row_valid[0] = 1'b1;
     expected.row[0] = MAX_ROW_W'(rows[0]);
-    expected.col_valid[0] = 1'b1;
-    expected.col[0] = IO_IDX_W'(io);
-    check(result.state == expected, $sformatf("collar 7: result%s, the only repair is%s",
+    foreach (ios[j]) begin
+      expected.col_valid[j] = 1'b1;
+      expected.col[j] = IO_IDX_W'(ios[j]);
+    end
+    check(result.state == expected, $sformatf("collar %0d: result%s, the only repair is%s", c,
                                               amb_state_text(result.state),
                                               amb_state_text(expected)));
     repair_apply();
-    expect_active(7, result.state, 1'b0, "after REPAIR_APPLY");
+    expect_active(c, result.state, 1'b0, "after REPAIR_APPLY");
     retest(collars, none);
     states = new[cfg.num_collars];
-    states[7] = result.state;
+    states[c] = result.state;
     traffic_check(collars, states);
   endtask
 endclass
 
 // FAULTS IN SPARE ROWS
-// Collar 0 has faulty spare rows 0 and 2 and two bad main rows; any claimed repair must either
-// use the good spare rows or take the faulty IOs of a used spare row out. Collar 5 has a fault in
-// spare row 1 alone: repairable, no spare used, nothing to apply.
+// The collar with the most spare rows (the lowest number on a tie) gets faulty spare rows 0, 2,
+// ... and as many bad main rows as it has good spare rows; any claimed repair must use the good
+// spare rows or take the faulty IOs of a used spare row out. With one spare row and a spare IO,
+// the spare row is faulty in one IO and must be used with that IO taken out. Another collar with
+// spare rows gets a fault in its last spare row alone: repairable, no spare used, nothing to
+// apply (skipped when the build has one collar).
 class amb_test_repair_spare_row_fault extends amb_repair_test_base;
   virtual task run();
-    int unsigned collars[$] = '{0, 5};
+    int unsigned collars[$];
     int unsigned rows[$];
+    int most = -1;
+    int alone = -1;
+    int unsigned faulty_spares = 0;
     amb_result_t results[];
     amb_repair_t states[];
     bit pass;
     bit none[int unsigned];
-    spare_cell(0, 0, $urandom_range(75));
-    spare_cell(0, 2, $urandom_range(75));
-    distinct(2, rows_of(0), rows);
-    bad_row(0, rows[0]);
-    bad_row(0, rows[1]);
-    spare_cell(5, 1, $urandom_range(33));
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      amb_shape_t s = cfg.shape[c];
+      if (s.spare_rows == 0) continue;
+      if (s.spare_rows == 1 && s.spare_cols == 0) continue;
+      if (most < 0 || s.spare_rows > cfg.shape[most].spare_rows) most = c;
+    end
+    if (most < 0) begin
+      error("the build has no collar with two spare rows or a spare row and a spare IO");
+      return;
+    end
+    for (int unsigned c = 0; c < int'(cfg.num_collars) && alone < 0; c++)
+      if (int'(c) != most && cfg.shape[c].spare_rows != 0) alone = c;
+    collars.push_back(most);
+    begin
+      amb_shape_t s = cfg.shape[most];
+      int unsigned bad_rows;
+      for (int unsigned k = 0; k < s.spare_rows; k += 2) begin
+        spare_cell(most, k, $urandom_range(shape_io_w(s) - 1));
+        faulty_spares++;
+      end
+      bad_rows = s.spare_rows == 1 ? 1 : int'(s.spare_rows) - faulty_spares;
+      distinct(bad_rows, rows_of(most), rows);
+      foreach (rows[k]) bad_row(most, rows[k]);
+    end
+    if (alone >= 0) begin
+      collars.push_back(alone);
+      spare_cell(alone, cfg.shape[alone].spare_rows - 1,
+                 $urandom_range(shape_io_w(cfg.shape[alone]) - 1));
+    end else info("no second collar with spare rows: the lone spare-row fault is skipped");
     march(collars, MODE_RAW, pass);
     check(!pass, "raw run with spare-row faults reports pass");
     model_maps();
     results = new[cfg.num_collars];
     states = new[cfg.num_collars];
-    check_result(0, 1, results[0]);
-    check_result(5, 1, results[5]);
-    check(amb_fuse_image::used_entries(results[5].state) == 0,
-          "collar 5: a spare-row fault alone allocates a spare");
-    states[0] = results[0].state;
-    states[5] = '0;
+    check_result(most, 1, results[most]);
+    states[most] = results[most].state;
+    if (alone >= 0) begin
+      check_result(alone, 1, results[alone]);
+      check(amb_fuse_image::used_entries(results[alone].state) == 0, $sformatf(
+            "collar %0d: a spare-row fault alone allocates a spare", alone));
+      states[alone] = '0;
+    end
     repair_apply();
-    expect_active(0, states[0], 1'b0, "after REPAIR_APPLY");
-    expect_active(5, states[5], 1'b1, "after REPAIR_APPLY");
+    expect_active(most, states[most], 1'b0, "after REPAIR_APPLY");
+    if (alone >= 0) expect_active(alone, states[alone], 1'b1, "after REPAIR_APPLY");
     retest(collars, none);
     traffic_check(collars, states);
   endtask
@@ -840,9 +953,11 @@ class amb_test_fuse_blank_load extends amb_repair_test_base;
 endclass
 
 // FUSE LOAD OF A FULL IMAGE
-// Every spare of every collar in use. The load ends applied within 4,096 cycles, the window shows
-// the image exactly, and functional traffic reaches neither a replaced row nor a CAM word, with
-// faults placed on every replaced row, IO and word. A FUSE_LOAD with a slow array repeats it.
+// Every spare of every collar in use. The load ends applied, the window shows the image exactly,
+// and functional traffic reaches neither a replaced row nor a CAM word, with faults placed on
+// every replaced row, IO and word. A FUSE_LOAD with a slow array repeats it. The default build's
+// load must end within 4,096 cycles; on the other builds its length is measured and reported.
+// The chain moves one bit per cycle, so no full load can be shorter than the chain.
 class amb_test_fuse_load_applied extends amb_repair_test_base;
   function new();
     manual_power = 1'b1;
@@ -860,15 +975,24 @@ class amb_test_fuse_load_applied extends amb_repair_test_base;
     env.fuse_burn(image);
     info($sformatf("image of %0d words, chain of %0d bits and %0d entries", image.size(),
                    map.bits, map.num_entries()));
-    power_up_measure(4096 + 3 + 64);
+    power_up_measure(load_limit() + 3 + 64);
     info($sformatf("full image: functional ready %0d cycles after rst_n rose", ready_cycles));
-    check(ready_cycles <= 4096 + 3, $sformatf(
-          "power-up load of a full image took %0d cycles from rst_n, budget 4,096 from the core leaving reset",
-          ready_cycles));
+    check(ready_cycles <= load_limit() + 3, $sformatf(
+          "power-up load of a full image took %0d cycles from rst_n, limit %0d from the core leaving reset",
+          ready_cycles, load_limit()));
     expect_fuse(FUSE_APPLIED, FUSE_ERR_NONE, image.size() - 2, "full image");
     reg_read(REG_FUSE_CYCLES, value);
-    info($sformatf("FUSE_CYCLES %0d", value));
-    check(value <= 4096 && value <= ready_cycles, $sformatf("FUSE_CYCLES %0d", value));
+    begin
+      string limit_text = "measured only";
+      if (build == BUILD_DEFAULT) limit_text = "limit 4,096";
+      info($sformatf({"build %0d: FUSE_CYCLES %0d with every spare in use (%0d-bit chain, %0d ",
+                      "records, fuse read latency 4), %s"}, build, value, map.bits,
+                     image.size() - 2, limit_text));
+    end
+    check(value <= load_limit() && value <= ready_cycles, $sformatf("FUSE_CYCLES %0d", value));
+    check(value >= map.bits, $sformatf(
+          "FUSE_CYCLES %0d is shorter than the %0d-bit chain, which moves one bit per cycle", value,
+          map.bits));
     expect_int(INT_FUSE_ERR, 1'b0, "full image");
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
       expect_active(c, states[c], 1'b1, "after the power-up load");
@@ -1104,13 +1228,13 @@ class amb_test_fuse_reset_mid_load extends amb_repair_test_base;
 endclass
 
 // FUSE IMAGE, CHAIN AND COLLARS ROUND TRIP
-// Raw March C- with faults on five collars, REPAIR_APPLY and FUSE_PROGRAM. The programmed image
-// must decode to the window's ACTIVE words, every word must be read blank before it is written,
-// the header written last, and after a core reset the load must bring back the same words.
+// Raw March C- with a repairable fault mix on the first collar of every repair kind of the build
+// (at most six), REPAIR_APPLY and FUSE_PROGRAM. The programmed image must decode to the window's
+// ACTIVE words, every word must be read blank before it is written, the header written last, and
+// after a core reset the load must bring back the same words.
 class amb_test_fuse_program_roundtrip extends amb_repair_test_base;
   virtual task run();
-    int unsigned collars[$] = '{0, 4, 7, 8, 9};
-    int unsigned rows[$];
+    int unsigned collars[$];
     amb_result_t results[];
     amb_repair_t active[];
     amb_repair_t decoded[];
@@ -1121,14 +1245,12 @@ class amb_test_fuse_program_roundtrip extends amb_repair_test_base;
     amb_fuse_state_e state;
     bit pass;
     map = new(cfg);
-    distinct(2, rows_of(0), rows);
-    bad_row(0, rows[0]);
-    stuck_cell(0, rows[1], $urandom_range(75));
-    bad_io(0, $urandom_range(71));
-    bad_row(4, $urandom_range(rows_of(4) - 1));
-    stuck_cell(7, $urandom_range(rows_of(7) - 1), $urandom_range(32));
-    bad_io(8, $urandom_range(63));
-    for (int k = 0; k < 4; k++) stuck_word(9, $urandom_range(639));
+    collars_by_kind(6, collars);
+    if (collars.size() == 0) begin
+      error("the build has no collar with spares");
+      return;
+    end
+    foreach (collars[k]) repairable_faults(collars[k]);
     march(collars, MODE_RAW, pass);
     model_maps();
     results = new[cfg.num_collars];
@@ -1178,7 +1300,7 @@ class amb_test_fuse_program_roundtrip extends amb_repair_test_base;
     check_program_log(used + 2);
 
     // Reset, load, the same words
-    core_reset_measure(4096 + 64);
+    core_reset_measure(load_limit() + 64);
     expect_fuse(FUSE_APPLIED, FUSE_ERR_NONE, used, "load of the programmed image");
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
       expect_active(c, active[c], 1'b1, "after the reload");

@@ -196,6 +196,123 @@ class amb_online_test_base extends amb_repair_test_base;
     end
   endtask
 
+  // HOT WORDS THAT FOLLOW THE ENGINE
+  // Hot-word traffic for the given cycles. Collars of 256 words or fewer use words 0 to hot - 1,
+  // which their short passes reach again and again. On a deeper collar a pass at rate 0 takes
+  // tens of thousands of cycles or more (about 400,000 on the 65,536-word shape), so its hot
+  // words are instead a window kept a few words ahead of the engine. The engine walks its words
+  // upwards, and every access at the main macro outside the window is the engine's, so the last
+  // of them gives its position; once it is past the window, the window moves ahead of it again.
+  // windows_passed counts, per collar, the windows the engine went through.
+  localparam int unsigned FIXED_HOT_WORDS = 256;
+  localparam int unsigned WINDOW_GAP = 8;  // words between the engine and the next window
+  int unsigned windows_passed[int unsigned];
+
+  function bit follows_engine(int unsigned c);
+    return cfg.shape[c].words > FIXED_HOT_WORDS;
+  endfunction
+
+  // Logical word of the last main-macro access outside [lo, lo + hot), or -1
+  function int engine_position(int unsigned c, int unsigned lo, int unsigned hot);
+    amb_repair_map mapping = new(cfg.shape[c]);
+    amb_fault_array main = main_array(c);
+    int position = -1;
+    foreach (main.access_log[i]) begin
+      int unsigned word = mapping.logical_word(main.access_log[i].word);
+      if (word < lo || word >= lo + hot) position = word;
+    end
+    main.access_log.delete();
+    return position;
+  endfunction
+
+  function int unsigned window_after(int unsigned c, int unsigned position, int unsigned hot);
+    int unsigned lo = (position + WINDOW_GAP) % cfg.shape[c].words;
+    return lo + hot > cfg.shape[c].words ? 0 : lo;
+  endfunction
+
+  function void set_window(int unsigned c, int unsigned lo, int unsigned hot, int unsigned util);
+    env.func[c].addr_lo = lo;
+    env.func[c].addr_hi = lo + hot - 1;
+    env.func[c].util_pct = util;
+    env.func[c].random_be = 1'b1;
+    env.func[c].check_waits = 1'b1;
+  endfunction
+
+  task automatic hot_traffic(logic [63:0] which, int unsigned util, int unsigned hot,
+                             longint unsigned cycles);
+    logic [63:0] follow = '0;
+    int unsigned lo[int unsigned];
+    longint unsigned start;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (which[c] && follows_engine(c)) follow[c] = 1'b1;
+    traffic(which & ~follow, util, hot);
+    if (follow == 0) begin
+      wait_clk(cycles);
+      return;
+    end
+    start = env.vif.cycle;
+
+    // A quiet spell, in which every access is the engine's
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (follow[c]) env.func[c].util_pct = 0;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (follow[c]) env.func[c].wait_idle(20000);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (follow[c]) begin
+        main_array(c).access_log.delete();
+        main_array(c).access_log_on = 1'b1;
+        if (!windows_passed.exists(c)) windows_passed[c] = 0;
+      end
+    wait_clk(64);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      int position;
+      if (!follow[c]) continue;
+      position = engine_position(c, 0, 0);
+      if (position < 0) begin
+        error($sformatf("collar %0d: no online access in 64 quiet cycles", c));
+        position = 0;
+      end
+      lo[c] = window_after(c, position, hot);
+      set_window(c, lo[c], hot, util);
+    end
+
+    // Move each window ahead of the engine once it has gone through
+    while (env.vif.cycle - start < cycles) begin
+      wait_clk(100);
+      for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+        int position;
+        int unsigned words = cfg.shape[c].words;
+        int unsigned beyond;
+        if (!follow[c]) continue;
+        position = engine_position(c, lo[c], hot);
+        if (position < 0) continue;
+        beyond = (int'(position) + words - lo[c]) % words;
+        if (beyond >= hot && beyond < words / 2) begin
+          windows_passed[c]++;
+          lo[c] = window_after(c, position, hot);
+          set_window(c, lo[c], hot, util);
+        end
+      end
+    end
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (follow[c]) begin
+        main_array(c).access_log_on = 1'b0;
+        main_array(c).access_log.delete();
+      end
+  endtask
+
+  // Every collar that followed the engine must have seen it go through at least count windows
+  function void check_windows(logic [63:0] which, int unsigned count, string what);
+    foreach (windows_passed[c]) begin
+      if (!which[c]) continue;
+      info($sformatf("%s: collar %0d, the engine went through %0d hot windows", what, c,
+                     windows_passed[c]));
+      check(windows_passed[c] >= count, $sformatf(
+            "%s: collar %0d, the engine went through %0d hot windows, at least %0d expected", what,
+            c, windows_passed[c], count));
+    end
+  endfunction
+
   task automatic traffic_stop();
     foreach (env.func[c]) env.func[c].util_pct = 0;
     foreach (env.func[c]) env.func[c].wait_idle(20000);
@@ -254,8 +371,10 @@ endclass
 
 // INTRUSION AT THE HIGHEST RATE
 // Rate 0 and threshold 0 on every collar, random traffic at 90% on every port, first over each
-// whole array and then over 16 hot words: no access waits more than 2 cycles, every read returns
-// what a plain memory would, and every word is as found with the writes applied.
+// whole array and then over 16 hot words (on collars deeper than 256 words a window that follows
+// the engine, since a pass there is far longer than the test): no access waits more than 2
+// cycles, every read returns what a plain memory would, and every word is as found with the
+// writes applied.
 class amb_test_online_intrusion extends amb_online_test_base;
   virtual task run();
     bit none[int unsigned];
@@ -264,10 +383,10 @@ class amb_test_online_intrusion extends amb_online_test_base;
     foreach (env.func[c]) env.func[c].reset_waits();
     traffic(all_collars(), 90, 0);
     wait_clk(15000);
-    traffic(all_collars(), 90, 16);
-    wait_clk(15000);
+    hot_traffic(all_collars(), 90, 16, 15000);
     traffic_stop();
     report_waits(all_collars(), "90% traffic at rate 0, threshold 0");
+    check_windows(all_collars(), 4, "16 hot words");
     check_collars(mask, none);
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
       int unsigned passes;
@@ -287,42 +406,54 @@ class amb_test_online_intrusion extends amb_online_test_base;
 endclass
 
 // DR-08: FUNCTIONAL ACCESSES AROUND THE HELD WORD
-// The window is not visible at the top, so traffic goes to four hot words on small collars whose
-// passes come round quickly, at several utilizations so that the engine's slots fall on every
-// cycle of the window, for SP and 1R1W at latency 1 and 2.
+// The window is not visible at the top, so traffic goes to a few hot words at several
+// utilizations, so that the engine's slots fall on every cycle of the window. The collars are
+// one of every 1R1W or latency-2 shape of the build by port, latency and depth, and the smallest
+// SP collar of latency 1. Collars of 256 words or fewer use their first words, and those of 128
+// or fewer must finish two passes; deeper collars use hot words that follow the engine, which
+// must go through several of those windows in each step.
 class amb_test_online_window_writes extends amb_online_test_base;
   virtual task run();
     bit none[int unsigned];
     logic [63:0] which = '0;
     int unsigned utils[$] = '{90, 60, 30, 90};
     int unsigned hots[$] = '{4, 2, 4, 1};
-    which[6] = 1'b1;  // SP, latency 2
-    which[11] = 1'b1;  // 1R1W, latency 1
-    which[12] = 1'b1;
-    which[13] = 1'b1;  // SP, latency 1
-    which[14] = 1'b1;
-    which[15] = 1'b1;  // 1R1W, latency 2
+    bit seen[string];
+    int plain = -1;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      amb_shape_t s = cfg.shape[c];
+      string kind = $sformatf("%s %0d %0d", s.port.name(), s.read_lat, s.words);
+      if (s.port == PORT_1R1W || s.read_lat == 2) begin
+        if (!seen.exists(kind)) which[c] = 1'b1;
+        seen[kind] = 1'b1;
+      end else if (plain < 0 || s.words < cfg.shape[plain].words) begin
+        plain = c;
+      end
+    end
+    if (plain >= 0) which[plain] = 1'b1;
+    check(which != 0, "no collar for hot-word traffic");
     online_config(0, $urandom_range(1) ? 0 : 4, which);
     online_start();
     foreach (env.func[c]) env.func[c].reset_waits();
     foreach (utils[k]) begin
-      traffic(which, utils[k], hots[k]);
-      wait_clk(12000);
+      windows_passed.delete();
+      hot_traffic(mask, utils[k], hots[k], 12000);
+      check_windows(mask, 4, $sformatf("%0d%% traffic on %0d hot words", utils[k], hots[k]));
     end
     traffic_stop();
-    report_waits(which, "hot-word traffic");
+    report_waits(mask, "hot-word traffic");
     check_collars(mask, none);
-    for (int unsigned c = 12; c < 16; c++) begin
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
       int unsigned passes;
       bit err;
-      if (!mask[c]) continue;
+      if (!mask[c] || cfg.shape[c].words > 128) continue;
       passes_of(c, passes, err);
       check(passes >= 2, $sformatf("collar %0d: %0d passes under hot-word traffic", c, passes));
     end
     online_stop();
     expect_int(INT_ONLINE_ERR, 1'b0, "hot-word traffic");
     check_as_found(all_collars());
-    read_back(which);
+    read_back(mask);
   endtask
 endclass
 

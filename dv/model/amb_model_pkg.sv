@@ -12,6 +12,7 @@ package amb_model_pkg;
   `include "amb_sched_model.svh"
   `include "amb_fault_lines.svh"
   `include "amb_fuse_image.svh"
+  `include "amb_count_model.svh"
   `include "amb_online_model.svh"
   `include "amb_model_repair.svh"
   `include "amb_model_check.svh"

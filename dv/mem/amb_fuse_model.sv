@@ -22,6 +22,7 @@ module amb_fuse_model #(
   int unsigned stall_percent;
 
   logic [31:0] fuse[WORDS];
+  logic [31:0] program_fail[WORDS];  // bits that fail to program and stay 0
 
   // Pending responses in order, each with its due cycle
   longint due[$];
@@ -40,6 +41,7 @@ module amb_fuse_model #(
     programs = 0;
     ready_now = 1'b0;
     blank();
+    clear_program_faults();
   end
 
   // BACKDOOR
@@ -53,6 +55,15 @@ module amb_fuse_model #(
 
   function automatic logic [31:0] peek(int unsigned addr);
     return fuse[addr];
+  endfunction
+
+  // Programming faults act on the port only; burn() still sets every bit
+  function automatic void program_fault(int unsigned addr, logic [31:0] bits);
+    program_fail[addr] = program_fail[addr] | bits;
+  endfunction
+
+  function automatic void clear_program_faults();
+    for (int w = 0; w < int'(WORDS); w++) program_fail[w] = '0;
   endfunction
 
   // PORT
@@ -73,7 +84,7 @@ module amb_fuse_model #(
         int unsigned latency;
         if (int'(req_addr) >= int'(WORDS)) $error("fuse: address %0d out of range", req_addr);
         if (req_write) begin
-          fuse[req_addr] = fuse[req_addr] | req_wdata;
+          fuse[req_addr] = fuse[req_addr] | (req_wdata & ~program_fail[req_addr]);
           programs++;
           latency = program_latency;
         end else begin

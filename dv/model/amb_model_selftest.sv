@@ -145,6 +145,16 @@ module amb_model_selftest;
     fuse_access(1'b1, 17, 32'h0000_0F0F, value);
     fuse_access(1'b0, 17, 0, value);
     check(value == 32'h0000_0FFF, "programming only sets bits");
+    // Bits that fail to program stay 0 at the port, the backdoor still sets them
+    fuse.program_fault(18, 32'h0000_0081);
+    fuse_access(1'b1, 18, 32'h0000_00FF, value);
+    fuse_access(1'b0, 18, 0, value);
+    check(value == 32'h0000_007E, $sformatf("programming fault: word reads 0x%08h", value));
+    fuse.burn(18, 32'h0000_0001);
+    fuse.clear_program_faults();
+    fuse_access(1'b1, 18, 32'h0000_0080, value);
+    fuse_access(1'b0, 18, 0, value);
+    check(value == 32'h0000_00FF, $sformatf("after the faults cleared: word reads 0x%08h", value));
   endtask
 
   initial begin
@@ -153,6 +163,12 @@ module amb_model_selftest;
     req2 = '0;
     model_check = new();
     errors += model_check.run_all();
+    begin
+      int count_errors;
+      count_errors = amb_count_model::self_check();
+      check(count_errors == 0, $sformatf("fail counter model: %0d hand-worked words wrong",
+                                         count_errors));
+    end
     test_sram_model();
     test_fuse_model();
     if (errors == 0) $display("PASS amb_model_selftest");

@@ -788,6 +788,29 @@ package amb_tb_pkg;
     endfunction
   endclass
 
+  // FUSE PROGRAMMING FAULTS
+  // Per fuse word, the bits that fail to program through the port and stay 0. The testbench top
+  // hands them to the fuse model at the next falling clock edge; fuse_faults_sync waits for it.
+  class amb_fuse_faults;
+    static logic [31:0] mask[int unsigned];
+    static bit changed = 1'b0;
+
+    static function void set(int unsigned addr, logic [31:0] bits);
+      mask[addr] = (mask.exists(addr) ? mask[addr] : '0) | bits;
+      changed = 1'b1;
+    endfunction
+
+    static function void clear();
+      mask.delete();
+      changed = 1'b1;
+    endfunction
+  endclass
+
+  task automatic fuse_faults_sync(virtual amb_tb_if vif);
+    while (amb_fuse_faults::changed) @(negedge vif.clk);
+    @(negedge vif.clk);
+  endtask
+
   // ENVIRONMENT
   class amb_env;
     virtual amb_tb_if vif;

@@ -10,5 +10,9 @@ package amb_tests_pkg;
   `include "sched_tests.svh"
   `include "repair_tests.svh"
   `include "online_tests.svh"
+`ifdef AMB_MARCH_TESTS
+  `include "count_tests.svh"
+`endif
+  `include "fuse_tests.svh"
 
 endpackage

@@ -167,6 +167,11 @@ module tb_top
         default: fuse.stall_percent = op.value;
       endcase
     end
+    if (amb_fuse_faults::changed) begin
+      fuse.clear_program_faults();
+      foreach (amb_fuse_faults::mask[addr]) fuse.program_fault(addr, amb_fuse_faults::mask[addr]);
+      amb_fuse_faults::changed = 1'b0;
+    end
     if (fuse_req_valid === 1'b1 && fuse_req_ready === 1'b1) begin
       amb_fuse_txn_t txn;
       txn.cycle = tif.cycle;
@@ -195,6 +200,10 @@ module tb_top
     if (test == null) test = amb_sched_test_create(name);
     if (test == null) test = amb_repair_test_create(name);
     if (test == null) test = amb_online_test_create(name);
+`ifdef AMB_MARCH_TESTS
+    if (test == null) test = amb_count_test_create(name);
+`endif
+    if (test == null) test = amb_fuse_test_create(name);
     return test;
   endfunction
 

@@ -162,7 +162,8 @@ endclass
 // count, collar 1 with a stuck IO saturates the untracked count, and collar 10, which does not
 // run, keeps its counts from run 1. Every count of collar 0 reads 0 once it has started.
 // Run 3, March C- in diagnostic mode on group 7 with the FIFO drained slowly: collar 14 stalls
-// and reruns, and neither its records nor its counts may count a suppressed read.
+// and reruns, and neither its records nor its counts may count a suppressed read. An online test
+// of collar 14 afterwards finds its faults and changes none of its counts.
 class amb_test_count_march extends amb_count_test_base;
   int unsigned stuck_io0;
   bit check_start = 1'b0;
@@ -328,6 +329,35 @@ class amb_test_count_march extends amb_count_test_base;
     expect_fail_count(14, "after the diagnostic run");
     expect_counts(15, "after the diagnostic run, no faults", 1'b0);
     expect_counts(0, "held from run 2", 1'b0);
+
+    // ONLINE TEST
+    // Two passes over collar 14 meet its faults, and its counts stay as the diagnostic run left
+    // them
+    reg_write_ok(REG_ONLINE_CTRL, 32'h0004_0004);
+    reg_write_ok(REG_ONLINE_MASK_LO, 32'h1 << 14);
+    reg_write_ok(REG_ONLINE_MASK_HI, 0);
+    command(CMD_ONLINE_START);
+    check(!last_err, "ONLINE_START rejected");
+    begin
+      logic [31:0] state;
+      longint unsigned start = env.vif.cycle;
+      do begin
+        wait_clk(200);
+        reg_read(window_addr(14, 40), state);
+      end while (state[31:16] < 2 && env.vif.cycle - start < 40000);
+      check(state[31:16] >= 2, $sformatf("collar 14: ONLINE_STATE 0x%08h, two passes expected",
+                                         state));
+      check(state[1], "collar 14: the online test found none of its faults");
+      command(CMD_ONLINE_STOP);
+      check(!last_err, "ONLINE_STOP rejected");
+      start = env.vif.cycle;
+      do begin
+        wait_clk(16);
+        reg_read(REG_STATUS, state);
+      end while (state[ST_ONLINE_ACTIVE] && env.vif.cycle - start < 20000);
+      check(!state[ST_ONLINE_ACTIVE], "online test still active after ONLINE_STOP");
+    end
+    expect_counts(14, "after the online test");
   endtask
 endclass
 

@@ -120,6 +120,30 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     wait_fuse_idle(50000, what);
   endtask
 
+  // The header is written once, after every other word of the image was written and read back
+  function void check_header_last(string what);
+    int header_at = -1;
+    int headers = 0;
+    foreach (amb_fuse_backdoor::log[i])
+      if (amb_fuse_backdoor::log[i].write && amb_fuse_backdoor::log[i].addr == 0) begin
+        header_at = i;
+        headers++;
+      end
+    check(headers == 1, $sformatf("%s: the header was written %0d times", what, headers));
+    for (int unsigned w = 1; w <= n + 1; w++) begin
+      int written_at = -1;
+      bit read_back = 1'b0;
+      foreach (amb_fuse_backdoor::log[i]) begin
+        amb_fuse_txn_t t = amb_fuse_backdoor::log[i];
+        if (t.addr != w) continue;
+        if (t.write) written_at = i;
+        else if (written_at >= 0 && i < header_at) read_back = 1'b1;
+      end
+      check(written_at >= 0 && written_at < header_at && read_back, $sformatf(
+            "%s: fuse word %0d not written and read back before the header", what, w));
+    end
+  endfunction
+
   // One programming with the failure, its checks, the clean programming, and the load of the
   // failed contents
   task automatic verify_case(bit [31:0] fail[int unsigned], string what);
@@ -211,6 +235,7 @@ class amb_test_fuse_verify extends amb_repair_test_base;
           "%s, faults cleared: FUSE_STATUS 0x%08h, expected no error, programmed, state applied",
           what, value));
     reg_expect(REG_FUSE_VERIFY, 0, '1, VIA_APB, $sformatf("FUSE_VERIFY %s, faults cleared", what));
+    check_header_last({what, ", faults cleared"});
     expect_int(INT_FUSE_ERR, 1'b0, {what, ", faults cleared"});
     env.fuse_read(fuse);
     for (int unsigned w = 0; w < FUSE_WORDS; w++)

@@ -339,6 +339,11 @@
 #define AMB_COUNT_STATUS           0u
 #define AMB_COUNT_ROW(k)           (8u + (unsigned)(k))
 #define AMB_COUNT_IO(j)            (16u + (unsigned)(j))
+#define AMB_COUNT_WORDS            128u
+#define AMB_COUNT_IO_WORDS         37u
+/* Word and bit position of IO i's count, four IOs to a word */
+#define AMB_COUNT_IO_WORD(i)       AMB_COUNT_IO((unsigned)(i) / 4u)
+#define AMB_COUNT_IO_POS(i)        (8u * ((unsigned)(i) % 4u))
 #define AMB_COUNT_ROWS             8u
 #define AMB_COUNT_MAX              255u
 #define AMB_COUNT_UNTRACKED_MAX    0xFFFFu

@@ -134,7 +134,9 @@ module amb_apb_command
     amb_region_e decoded;
     word = addr[APB_ADDR_W-1:2];
     decoded = REGION_NONE;
-    if (addr[15:14] == 2'b01) begin
+    if (addr[15] == 1'b1) begin
+      decoded = REGION_COLLAR_COUNT;
+    end else if (addr[15:14] == 2'b01) begin
       decoded = REGION_COLLAR_WINDOW;
     end else if (addr[15:12] == 4'h0) begin
       unique case (addr[11:8])

@@ -41,7 +41,8 @@ package amb_apb_pkg;
     REGION_FUSE_STATUS,
     REGION_FUSE_CYCLES,
     REGION_FUSE_VERIFY,
-    REGION_COLLAR_WINDOW
+    REGION_COLLAR_WINDOW,
+    REGION_COLLAR_COUNT
   } amb_region_e;
 
   typedef enum logic [1:0] {

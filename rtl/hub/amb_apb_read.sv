@@ -1,4 +1,4 @@
-// Register read path: read values, status and interrupt registers, and the collar window decode.
+// Register read path: read values, status and interrupt registers, and the collar window decodes.
 module amb_apb_read
   import amb_pkg::*;
   import amb_apb_pkg::*;
@@ -85,6 +85,9 @@ module amb_apb_read
   localparam int unsigned NumCollars = int'(CFG.num_collars);
   localparam int unsigned NumGroups = int'(CFG.num_groups);
   localparam int unsigned HeadWords = (MAX_IO_W + 31) / 32;
+  localparam int unsigned WindowWordW = 6;  // 64 window words per collar
+  localparam int unsigned CountWordW = 7;  // 128 count words per collar
+  localparam int unsigned WordLsb = 2;
 
   // CONSTANT TABLES
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,7 +134,11 @@ module amb_apb_read
   logic group_valid;
   logic group_status_valid;
   logic collar_valid;
-  logic window_valid;
+  logic count_region;
+  logic [COLLAR_ID_W-1:0] plain_collar;
+  logic [WindowWordW-1:0] plain_word;
+  logic [COLLAR_ID_W-1:0] count_collar;
+  logic [CountWordW-1:0] count_word;
 
   // Status
   logic [15:0] status;
@@ -149,15 +156,22 @@ module amb_apb_read
   assign group_valid = int'(group_index) < NumGroups;
   assign group_status_valid = int'(group_status_index) < NumGroups;
   assign collar_valid = int'(collar_index) < NumCollars;
-  assign window_valid = int'(access_addr[13:8]) < NumCollars;
   assign prog_rd_idx = access_addr[8:3];
   assign width_wait = (region == REGION_GROUP_STATUS) && !access_write && group_width_busy;
 
-  // COLLAR WINDOW
-  // A collar that the build lacks is answered here, without a request.
-  assign window_read = (region == REGION_COLLAR_WINDOW) && window_valid;
-  assign window_collar = access_addr[13:8];
-  assign window_reg = {2'b00, access_addr[7:2]};
+  // COLLAR WINDOW AND COUNT WINDOW
+  // Both go to the collar's register read port, the count words from COUNT_REG_BASE up. A collar
+  // that the build lacks is answered here, without a request.
+  assign count_region = region == REGION_COLLAR_COUNT;
+  assign plain_word = access_addr[WordLsb+:WindowWordW];
+  assign plain_collar = access_addr[WordLsb+WindowWordW+:COLLAR_ID_W];
+  assign count_word = access_addr[WordLsb+:CountWordW];
+  assign count_collar = access_addr[WordLsb+CountWordW+:COLLAR_ID_W];
+  assign window_collar = count_region ? count_collar : plain_collar;
+  assign window_read = ((region == REGION_COLLAR_WINDOW) || count_region)
+      && (int'(window_collar) < NumCollars);
+  assign window_reg = count_region ? COLLAR_REG_W'(COUNT_REG_BASE) + COLLAR_REG_W'(count_word)
+      : COLLAR_REG_W'(plain_word);
 
   // READ VALUE
   always_comb begin
@@ -250,7 +264,7 @@ module amb_apb_read
         current[31] = fuse_verify_valid;
         current[FUSE_ADDR_W-1:0] = fuse_verify_addr;
       end
-      REGION_CMD, REGION_FIFO_POP, REGION_COLLAR_WINDOW: current = '0;
+      REGION_CMD, REGION_FIFO_POP, REGION_COLLAR_WINDOW, REGION_COLLAR_COUNT: current = '0;
       default: mapped = 1'b0;
     endcase
   end
@@ -297,6 +311,10 @@ module amb_apb_read
   a_window_in_build :
   assert property (@(posedge clk) disable iff (!rst_n)
       window_read |-> int'(window_collar) < NumCollars);
+
+  a_window_words_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_read |-> count_region == (int'(window_reg) >= COUNT_REG_BASE));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

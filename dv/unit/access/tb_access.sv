@@ -99,7 +99,7 @@ module tb_access
   logic fifo_clear;
   logic coll_rd_req;
   logic [COLLAR_ID_W-1:0] coll_rd_collar;
-  logic [5:0] coll_rd_addr;
+  logic [COLLAR_REG_W-1:0] coll_rd_addr;
   logic coll_rd_ack;
   logic [31:0] coll_rd_data;
   logic [MAX_GROUPS-1:0][BUDGET_W-1:0] group_width;
@@ -118,6 +118,8 @@ module tb_access
   logic fuse_programmed = 1'b0;
   logic [31:0] fuse_cycles = 32'd0;
   logic evt_fuse_err = 1'b0;
+  logic fuse_verify_valid = 1'b0;
+  logic [FUSE_ADDR_W-1:0] fuse_verify_addr = '0;
   logic cmd_online_start;
   logic cmd_online_stop;
   logic [15:0] online_rate;
@@ -281,6 +283,8 @@ module tb_access
       .fuse_programmed      (fuse_programmed),
       .fuse_cycles          (fuse_cycles),
       .evt_fuse_err         (evt_fuse_err),
+      .fuse_verify_valid    (fuse_verify_valid),
+      .fuse_verify_addr     (fuse_verify_addr),
       .cmd_online_start     (cmd_online_start),
       .cmd_online_stop      (cmd_online_stop),
       .online_rate          (online_rate),
@@ -515,7 +519,7 @@ module tb_access
   int collar_wait;
   logic collar_busy;
   logic [COLLAR_ID_W-1:0] collar_id;
-  logic [5:0] collar_reg;
+  logic [COLLAR_REG_W-1:0] collar_reg;
 
   function automatic logic [31:0] collar_value(input int collar, input int index);
     return 32'hC000_005A | (32'(collar) << 16) | (32'(index) << 8);
@@ -984,6 +988,7 @@ module tb_access
     apb_expect(REG_ONLINE_STATUS, 32'd0, "ONLINE_STATUS");
     apb_expect(REG_FUSE_STATUS, 32'(FUSE_BLANK), "FUSE_STATUS after a blank load");
     apb_expect(REG_FUSE_CYCLES, 32'd0, "FUSE_CYCLES");
+    apb_expect(REG_FUSE_VERIFY, 32'd0, "FUSE_VERIFY");
     check(online_rate == 16'd16 && online_threshold == 8'd4 && online_mask == '0,
           "active online controls at reset");
   endtask
@@ -1095,7 +1100,7 @@ module tb_access
     apb_read(REG_PROG_TABLE + 16'd16, value, 1'b1);
     apb_read(REG_ONLINE_CTRL + 16'd16, value, 1'b1);
     apb_read(REG_GROUP_CYCLES + 16'd32, value, 1'b1);
-    apb_read(16'h8000, value, 1'b1);
+    apb_read(16'h3000, value, 1'b1);
     apb_write(RegUnmapped, 32'h1, 1'b1);
     apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "unmapped write");
     apb_write(REG_ERR_STATUS, 32'hF);
@@ -1156,11 +1161,12 @@ module tb_access
     apb_write(REG_ONLINE_STATUS, 32'h1, 1'b1);
     apb_write(REG_FUSE_STATUS, 32'h1, 1'b1);
     apb_write(REG_FUSE_CYCLES, 32'h1, 1'b1);
+    apb_write(REG_FUSE_VERIFY, 32'h1, 1'b1);
     apb_read(REG_ONLINE_STATUS + 16'd4, value, 1'b1);
-    apb_read(REG_FUSE_CYCLES + 16'd4, value, 1'b1);
+    apb_read(REG_FUSE_VERIFY + 16'd4, value, 1'b1);
     apb_read(16'h0DFC, value, 1'b1);
     apb_read(16'h0EFC, value, 1'b1);
-    apb_write(REG_FUSE_CYCLES + 16'd4, 32'h1, 1'b1);
+    apb_write(REG_FUSE_VERIFY + 16'd4, 32'h1, 1'b1);
     apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "writes to online and fuse status");
     apb_expect(REG_ONLINE_STATUS, 32'd0, "ONLINE_STATUS unchanged by a write");
     apb_write(REG_ERR_STATUS, 32'hF);
@@ -1361,6 +1367,63 @@ module tb_access
       check_value(value, 32'd0, "absent collar reads 0");
       check(collar_requests == count_before + 1, "absent collar sends no request");
     end
+    collar_delay = 12;
+  endtask
+
+  // Count word r of collar c, from the register map
+  function automatic logic [15:0] count_addr(input int collar, input int word);
+    return 16'h8000 + 16'(16'h0200 * collar) + 16'(4 * word);
+  endfunction
+
+  task automatic test_collar_count();
+    logic [31:0] value;
+    int plain_waits;
+    int last;
+    int words[4] = '{0, 8, 52, 127};
+    $display("-- collar count window");
+    last = int'(NumCollars) - 1;
+    collar_delay = 30;
+    apb_read(REG_ID, value);
+    plain_waits = last_waits;
+
+    // Collar and word index of the request
+    foreach (words[i]) begin
+      count_before = collar_requests;
+      apb_read(count_addr(last, words[i]), value);
+      check_value(value, collar_value(last, int'(COUNT_REG_BASE) + words[i]), $sformatf(
+                  "count word %0d of collar %0d", words[i], last));
+      check(last_waits >= 30, $sformatf("count read waits for the collar, %0d", last_waits));
+      check(collar_requests == count_before + 1, "one collar request per count read");
+    end
+    apb_read(count_addr(0, 1), value);
+    check_value(value, collar_value(0, int'(COUNT_REG_BASE) + 1), "count word 1 of collar 0");
+    apb_read(REG_COLLAR_WINDOW + 16'h0100 * 16'(last) + 16'd4, value);
+    check_value(value, collar_value(last, 1), "window word 1 beside the count words");
+    tap_read_expect(count_addr(last, 17), collar_value(last, int'(COUNT_REG_BASE) + 17),
+                    "TAP read of a count word");
+
+    // A collar that the build lacks
+    if (NumCollars < MAX_COLLARS) begin
+      count_before = collar_requests;
+      apb_read(count_addr(int'(NumCollars), 3), value);
+      check_value(value, 32'd0, "count word of an absent collar reads 0");
+      check(last_waits == plain_waits, $sformatf(
+            "absent collar answers without wait states, %0d against %0d", last_waits, plain_waits));
+      apb_read(count_addr(int'(MAX_COLLARS) - 1, 127), value);
+      check_value(value, 32'd0, "last count word of the map reads 0");
+      check(collar_requests == count_before, "absent collar sends no request");
+    end
+
+    // Writes are refused
+    count_before = collar_requests;
+    apb_write(REG_ERR_STATUS, 32'hF);
+    apb_write(count_addr(0, 0), 32'h1, 1'b1);
+    apb_write(count_addr(last, 127), 32'hFFFF_FFFF, 1'b1);
+    if (NumCollars < MAX_COLLARS) apb_write(count_addr(int'(NumCollars), 0), 32'h1, 1'b1);
+    tap_write_expect(count_addr(last, 8), 32'h1, 1'b1, "TAP write to a count word");
+    check(collar_requests == count_before, "count window writes send no request");
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "count window write is illegal");
+    apb_write(REG_ERR_STATUS, 32'hF);
     collar_delay = 12;
   endtask
 
@@ -1731,11 +1794,16 @@ module tb_access
     apb_expect(REG_FUSE_STATUS, {6'd0, 10'h2A5, 8'd0, 4'd5, 1'b1, 1'b0, 2'(FUSE_BLANK)},
                "FUSE_STATUS fields");
     apb_expect(REG_FUSE_CYCLES, 32'hABC, "FUSE_CYCLES");
+    fuse_verify_valid = 1'b1;
+    fuse_verify_addr  = 10'h2C3;
+    apb_expect(REG_FUSE_VERIFY, 32'h8000_02C3, "FUSE_VERIFY fields");
+    fuse_verify_valid = 1'b0;
+    fuse_verify_addr = '0;
 
     // REPAIR_APPLY keeps the command path busy until the controller ends. The TAP scans below
     // take about 500 cycles each.
     fuse_op_length = 4000;
-    count_before   = applies_seen;
+    count_before = applies_seen;
     apb_write(REG_CMD, 32'(CMD_REPAIR_APPLY));
     wait_clk(2);
     check(applies_seen == count_before + 1, "REPAIR_APPLY reaches the controller once");
@@ -1928,6 +1996,7 @@ module tb_access
     test_collar_window();
     test_tap_basic();
     test_tap_access();
+    test_collar_count();
     test_tap_reset_mid_access();
     test_core_reset_mid_access();
     test_reset_parity();

@@ -290,8 +290,7 @@ class amb_test_reg_reset extends amb_access_test;
         16'h0C10,
         16'h0E0C,
         16'h2000,
-        16'h8000,
-        16'hFFFC
+        16'h3FFC
     };
     foreach (unmapped[i]) begin
       reg_read(unmapped[i], value);

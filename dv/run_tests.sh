@@ -2,13 +2,11 @@
 # Builds one testbench binary per build and runs every line of dv/tests/cases/*.list and every unit bench.
 set -u -o pipefail
 cd "$(dirname "$0")/.."
-root=$(pwd)
+# shellcheck source=dv/lib.sh
+. dv/lib.sh
+amb_build_dir
+amb_ccache
 
-BUILD_DIR=${BUILD_DIR:-build}
-case "$BUILD_DIR" in
-  /*) ;;
-  *) BUILD_DIR="$root/$BUILD_DIR" ;;
-esac
 JOBS=${JOBS:-2}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-1800}
@@ -17,56 +15,26 @@ UNIT_TIMEOUT=${UNIT_TIMEOUT:-1800}
 # Optional: TESTS (a regular expression on test names) and TEST_BUILDS (build numbers) run a
 # subset, UNITS names the unit benches to run ("all" by default, "none" for none), RTL_F names
 # another RTL file list, and CXX_OPT / CXX_OPT_WIDE set the C++ optimisation of the per-cycle
-# code of the builds up to 16 collars and of the 64-collar build. On build 0, -O1 compiles in
-# less than half the time of -O2 and its tests run at most twice as long, which is far less.
+# code of the builds up to 16 collars and of the 64-collar build.
 RTL_F=${RTL_F:-rtl/amb.f}
 CXX_OPT=${CXX_OPT:--O1}
 CXX_OPT_WIDE=${CXX_OPT_WIDE:--O0}
+
+# COVERAGE_BUILDS are compiled with line, branch and cover point coverage and the bound cover
+# modules, and each of their runs writes its own data file, which make coverage merges. Build 0
+# carries the coverage target.
+COVERAGE_BUILDS=${COVERAGE_BUILDS-0}
 out="$BUILD_DIR/tests"
 mkdir -p "$out/run" "$out/unit"
 
-# The Verilator runtime library is the same in every build, so within one tree it is compiled
-# once through ccache when ccache is installed. The cache lives in the build folder.
-if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null 2>&1; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$BUILD_DIR/ccache}
-  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
-  export CCACHE_NOHASHDIR=1
-fi
-
-# TEST LIST
-# Lines are "BUILD TESTNAME SEED"; blank lines and # comments are skipped.
-tests=()
-for list in dv/tests/cases/*.list; do
-  [ -f "$list" ] || continue
-  while read -r build name seed rest; do
-    case "$build" in
-      '' | \#*) continue ;;
-    esac
-    if [ -z "${name:-}" ] || [ -z "${seed:-}" ]; then
-      echo "FAIL $list: malformed line '$build $name $seed $rest'"
-      exit 1
-    fi
-    if [ -n "${TESTS:-}" ] && ! [[ "$name" =~ $TESTS ]]; then continue; fi
-    if [ -n "${TEST_BUILDS:-}" ] && ! [[ " $TEST_BUILDS " == *" $build "* ]]; then continue; fi
-    tests+=("$build $name $seed")
-  done <"$list"
-done
-
-# UNIT TESTBENCHES
-# Every dv/unit/<name>/run.sh builds and runs its own bench and exits non-zero on a failure.
-unit_names=()
-unit_missing=()
-for dir in dv/unit/*/; do
-  [ -d "$dir" ] || continue
-  name=$(basename "$dir")
-  if [ "${UNITS:-all}" != all ] && ! [[ " ${UNITS:-} " == *" $name "* ]]; then continue; fi
-  if [ -f "$dir/run.sh" ]; then
-    unit_names+=("$name")
-  else
-    unit_missing+=("$name")
-  fi
-done
+amb_read_tests || {
+  echo "0 passed, 1 failed"
+  exit 1
+}
+tests=("${amb_tests[@]}")
+amb_read_units
+unit_names=("${amb_units[@]}")
+unit_missing=("${amb_units_missing[@]}")
 
 if [ ${#tests[@]} -eq 0 ] && [ ${#unit_names[@]} -eq 0 ]; then
   echo "FAIL no tests found in dv/tests/cases/*.list"
@@ -80,11 +48,16 @@ builds=$(printf '%s\n' "${tests[@]}" | awk 'NF {print $1}' | sort -un |
 
 # SOURCES
 sources=(-F "$RTL_F" -F dv/tb/tb.f)
-defines=()
+coverage_sources=(dv/coverage/amb_cover.sv --coverage-line --coverage-user)
+
+is_coverage_build() {
+  [[ " $COVERAGE_BUILDS " == *" $1 "* ]]
+}
 
 # TASKS
 # Builds, unit benches and test runs share JOBS slots. The long tasks (builds and unit benches)
-# start first, and a test starts as soon as its build is done and a slot is free.
+# start first, and a test starts as soon as its build is done and a slot is free. Each task
+# appends its wall and CPU seconds to times.txt.
 # The testbench classes are not held to the RTL lint rules, so warnings go to the build log and
 # do not stop the build (-Wno-fatal). Code that runs once at start-up is compiled unoptimised.
 build_one() {
@@ -92,17 +65,21 @@ build_one() {
   local dir="$out/b$b"
   local opt=$CXX_OPT
   [ "$b" = 4 ] && opt=$CXX_OPT_WIDE
+  local extra=()
+  is_coverage_build "$b" && extra=("${coverage_sources[@]}")
   mkdir -p "$dir"
-  rm -f "$dir/obj/tb"
+  rm -f "$dir/obj/tb" "$dir/coverage"
   local start=$SECONDS
   timeout "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
     --top-module tb_top -GBUILD="$b" +incdir+dv/tests +incdir+dv/tb +incdir+dv/model \
-    "${defines[@]}" "${sources[@]}" \
+    "${sources[@]}" "${extra[@]}" \
     -MAKEFLAGS OPT_FAST="$opt" -MAKEFLAGS OPT_SLOW=-O0 --build-jobs "$JOBS" -Mdir "$dir/obj" -o tb \
     >"$dir/build.log" 2>&1
   local rc=$?
-  echo "build $b $((SECONDS - start))" >>"$out/times.txt"
+  [ $rc = 0 ] && is_coverage_build "$b" && touch "$dir/coverage"
+  amb_cpu "$dir/build.times"
+  echo "build $b $((SECONDS - start)) $amb_cpu_seconds" >>"$out/times.txt"
   echo $rc >"$dir/build.rc.tmp" && mv "$dir/build.rc.tmp" "$dir/build.rc"
 }
 
@@ -112,8 +89,9 @@ run_unit() {
   BUILD_DIR="$out/unit" JOBS=2 timeout "$UNIT_TIMEOUT" bash "dv/unit/$name/run.sh" \
     >"$out/unit/$name.log" 2>&1
   local rc=$?
+  amb_cpu "$out/unit/$name.times"
   echo $((SECONDS - start)) >"$out/unit/$name.seconds"
-  echo "unit $name $((SECONDS - start))" >>"$out/times.txt"
+  echo "unit $name $((SECONDS - start)) $amb_cpu_seconds" >>"$out/times.txt"
   echo $rc >"$out/unit/$name.rc"
 }
 
@@ -126,6 +104,8 @@ run_one() {
   local reason=""
   local start=$SECONDS
   local build_rc
+  rm -f "$tag.dat"
+  [ -f "$dir/coverage" ] && plus+=(+verilator+coverage+file+"$tag.dat")
   build_rc=$(cat "$dir/build.rc" 2>/dev/null)
   if [ "$build_rc" = 124 ]; then
     reason="build $b timed out after ${BUILD_TIMEOUT}s"
@@ -146,7 +126,8 @@ run_one() {
         ;;
     esac
   fi
-  echo "test $b $name $seed $((SECONDS - start))" >>"$out/times.txt"
+  amb_cpu "$tag.times"
+  echo "test $b $name $seed $((SECONDS - start)) $amb_cpu_seconds" >>"$out/times.txt"
   if [ -z "$reason" ]; then echo "PASS" >"$tag.result"; else echo "FAIL $reason" >"$tag.result"; fi
 }
 
@@ -199,7 +180,11 @@ run_openocd() {
 }
 
 # SCHEDULE
-rm -f "$out/times.txt" "$out"/run/*.result "$out"/unit/*.rc
+rm -f "$out/times.txt" "$out"/unit/*.rc
+for t in "${tests[@]}"; do
+  read -r b name seed <<<"$t"
+  rm -f "$out/run/${name}_b${b}_s${seed}".{result,dat}
+done
 for b in $builds; do rm -f "$out/b$b/build.rc"; done
 long=()
 for b in $builds; do long+=("build $b"); done

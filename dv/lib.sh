@@ -1,0 +1,79 @@
+# Shared by dv/run_tests.sh, dv/coverage/run.sh and dv/mutants/run_mutants.sh, which source it
+# from the repository root.
+
+# BUILD FOLDER
+# BUILD_DIR becomes absolute, so that the runners can change folder.
+amb_build_dir() {
+  BUILD_DIR=${BUILD_DIR:-build}
+  case "$BUILD_DIR" in
+    /*) ;;
+    *) BUILD_DIR="$(pwd)/$BUILD_DIR" ;;
+  esac
+  export BUILD_DIR
+}
+
+# COMPILER CACHE
+# Verilator's makefiles compile through $OBJCACHE. The cache lives in the build folder, so a
+# fresh build folder starts cold. Without ccache the runners compile everything.
+amb_ccache() {
+  if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null 2>&1; then
+    export OBJCACHE=ccache
+    export CCACHE_DIR=${CCACHE_DIR:-$BUILD_DIR/ccache}
+    export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+    export CCACHE_NOHASHDIR=1
+    export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-20G}
+  fi
+}
+
+# TEST LIST
+# Lines of dv/tests/cases/*.list are "BUILD TESTNAME SEED"; blank lines and # comments are
+# skipped. Fills amb_tests with "BUILD TESTNAME SEED", filtered by TESTS (a regular expression on
+# the name) and TEST_BUILDS (build numbers). Returns 1 after printing a malformed line.
+amb_read_tests() {
+  local list build name seed rest
+  amb_tests=()
+  for list in dv/tests/cases/*.list; do
+    [ -f "$list" ] || continue
+    while read -r build name seed rest; do
+      case "$build" in
+        '' | \#*) continue ;;
+      esac
+      if [ -z "${name:-}" ] || [ -z "${seed:-}" ]; then
+        echo "FAIL $list: malformed line '$build $name $seed $rest'"
+        return 1
+      fi
+      if [ -n "${TESTS:-}" ] && ! [[ "$name" =~ $TESTS ]]; then continue; fi
+      if [ -n "${TEST_BUILDS:-}" ] && ! [[ " $TEST_BUILDS " == *" $build "* ]]; then continue; fi
+      amb_tests+=("$build $name $seed")
+    done <"$list"
+  done
+}
+
+# UNIT BENCHES
+# Every dv/unit/<name>/run.sh builds and runs its own bench. Fills amb_units with the benches
+# named by UNITS ("all" by default, "none" for none) and amb_units_missing with folders that have
+# no run.sh.
+amb_read_units() {
+  local dir name
+  amb_units=()
+  amb_units_missing=()
+  for dir in dv/unit/*/; do
+    [ -d "$dir" ] || continue
+    name=$(basename "$dir")
+    if [ "${UNITS:-all}" != all ] && ! [[ " ${UNITS:-} " == *" $name "* ]]; then continue; fi
+    if [ -f "$dir/run.sh" ]; then
+      amb_units+=("$name")
+    else
+      amb_units_missing+=("$name")
+    fi
+  done
+}
+
+# CPU SECONDS
+# User and system seconds of the finished children of the calling shell. The times builtin must
+# run in that shell, not in a command substitution, so it writes to a file first.
+amb_cpu() {
+  times >"$1"
+  amb_cpu_seconds=$(tail -n 1 "$1" |
+    awk '{ t = 0; for (i = 1; i <= 2; i++) { split($i, a, /[ms]/); t += a[1] * 60 + a[2] } printf "%d", t }')
+}

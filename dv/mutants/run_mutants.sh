@@ -3,27 +3,34 @@
 set -u -o pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
+# shellcheck source=dv/lib.sh
+. dv/lib.sh
+amb_build_dir
+amb_ccache
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
-BUILD_DIR=${BUILD_DIR:-build}
-case "$BUILD_DIR" in
-  /*) ;;
-  *) BUILD_DIR="$root/$BUILD_DIR" ;;
-esac
 out=$BUILD_DIR/mutants
 jobs=${JOBS:-2}
-# A mutant run normally takes one to four minutes on two cores; the limit sits far above that,
-# so only a hang reaches it, and a hang is no kill.
+# A mutant run normally takes under a minute; the limit sits far above that, so only a hang
+# reaches it, and a hang is no kill.
 MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1800}
-mkdir -p "$out"
+MUTANT_OPT=${MUTANT_OPT:--O0}
+mkdir -p "$out/bin"
 
-# Unchanged Verilator output and the runtime library are compiled once through ccache.
-if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null 2>&1; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$BUILD_DIR/ccache}
-  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
-  export CCACHE_NOHASHDIR=1
-fi
+# MUTANT BUILDS
+# Every Verilator call of a mutant's bench goes through this wrapper. It compiles the C++ at
+# MUTANT_OPT, because each mutant bench is built once and mostly stops early, and it defines
+# AMB_FAIL_FAST, on which the benches stop with $fatal at their first error. Only this runner
+# defines it.
+verilator_bin=$(command -v verilator) || {
+  echo "FAIL verilator not found"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+printf '#!/usr/bin/env bash\nexec %q "$@" +define+AMB_FAIL_FAST -MAKEFLAGS OPT_FAST=%s -MAKEFLAGS OPT_SLOW=%s\n' \
+  "$verilator_bin" "$MUTANT_OPT" "$MUTANT_OPT" >"$out/bin/verilator"
+chmod +x "$out/bin/verilator"
+export PATH="$out/bin:$PATH"
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
@@ -65,13 +72,13 @@ run_one() {
         echo "NOTEST m$id $unit ($test has no run.sh)"
         return 1
       fi
-      (cd "$copy" && BUILD_DIR="$copy/build" JOBS=2 FAIL_FAST=1 \
+      (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
         timeout "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
       rc=$?
       ;;
     top:*)
       local spec=${test#top:}
-      (cd "$copy" && BUILD_DIR="$copy/build" JOBS=2 UNITS=none TEST_BUILDS="${spec%%:*}" \
+      (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 UNITS=none TEST_BUILDS="${spec%%:*}" \
         TESTS="^${spec#*:}\$" timeout "$MUTANT_TIMEOUT" bash dv/run_tests.sh) >"$log" 2>&1
       rc=$?
       ;;
@@ -81,7 +88,8 @@ run_one() {
       ;;
   esac
   local took=$((SECONDS - start))
-  echo "m$id $test $took $rc" >>"$out/times.txt"
+  amb_cpu "$copy/cpu.times"
+  echo "m$id $test $took $rc $amb_cpu_seconds" >>"$out/times.txt"
   # A Verilator or C++ error in any build log means the mutant does not build.
   if grep -lsqE '^%Error|: error: ' $(find "$copy/build" -name build.log 2>/dev/null) /dev/null ||
     { grep -qE '%Error|error: |Error-' "$log" && ! grep -qE '^(PASS|FAIL|KNOWN)|TEST (PASSED|FAILED)' "$log"; }; then
@@ -93,7 +101,8 @@ run_one() {
     return 1
   fi
   if [ "$rc" -ne 0 ]; then
-    echo "KILLED m$id $unit $file:$at by $test in ${took}s"
+    echo "KILLED m$id $unit $file:$at by $test in ${took}s: $(grep -m1 -E 'ERROR|FAIL|%Error|%Fatal' "$log")"
+    cp "$log" "$out/m$id.log"
     rm -rf "$copy"
     return 0
   fi
@@ -117,7 +126,7 @@ run_one() {
   echo "SURVIVED m$id $unit $file:$at ($old -> $new) under $test"
   return 1
 }
-export -f run_one
+export -f run_one amb_cpu
 export root out waivers MUTANT_TIMEOUT
 
 if [ ! -f "$table" ]; then

@@ -407,6 +407,9 @@ module tb_access
         if (fuse_busy) begin
           $display("%0t ERROR repair command while the controller is busy", $time);
           errors++;
+`ifdef AMB_FAIL_FAST
+          $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
         end
         if (cmd_repair_apply) applies_seen++;
         if (cmd_fuse_program) programs_seen++;
@@ -555,6 +558,9 @@ module tb_access
     if (!condition) begin
       errors++;
       $display("%0t ERROR %s", $time, what);
+`ifdef AMB_FAIL_FAST
+      $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
     end
   endtask
 
@@ -564,6 +570,9 @@ module tb_access
     if (seen !== expected) begin
       errors++;
       $display("%0t ERROR %s: seen %h expected %h", $time, what, seen, expected);
+`ifdef AMB_FAIL_FAST
+      $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
     end
   endtask
 
@@ -589,6 +598,9 @@ module tb_access
       if (last_waits > 2000) begin
         $display("%0t ERROR APB transfer to %h never completed", $time, addr);
         errors++;
+`ifdef AMB_FAIL_FAST
+        $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
         break;
       end
     end

@@ -336,6 +336,9 @@ module tb_amb_bira_harness
   function automatic void error(input string what);
     errors++;
     $display("ERROR %s: %s", NAME, what);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
     if (errors >= ErrorLimit) begin
       $display("FAIL tb_amb_bira: %0d errors in %s, stopped", errors, NAME);
       $finish;

@@ -282,6 +282,9 @@ module tb_amb_collar_harness
   task automatic error(string text);
     errors++;
     $display("ERROR %s cycle %0d: %s", NAME, cycle, text);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endtask
 
   always @(negedge clk) begin

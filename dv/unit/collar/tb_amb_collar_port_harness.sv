@@ -240,6 +240,9 @@ module tb_amb_collar_port_harness
   task automatic error(string text);
     errors++;
     $display("ERROR %s cycle %0d: %s", NAME, cycle, text);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endtask
 
   // MONITOR

@@ -471,6 +471,9 @@ module amb_engine_harness
   function automatic void report(string text);
     if (errors < 20) $display("[%s] ERROR: %s", NAME, text);
     errors++;
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endfunction
 
   // An engine out of reset issues nothing until it is started

@@ -101,6 +101,9 @@ module tb_amb_fail_fifo;
   task automatic error(input string text);
     errors++;
     $display("ERROR %0t: %s", $time, text);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endtask
 
   // Sources, pops and checks, all at the clock edge on the values of the cycle that ends

@@ -77,6 +77,9 @@ module amb_online_tb_sram
       if (int'(req.rd_addr) >= int'(WORDS)) begin
         errors++;
         $display("ERROR %m: read address %0d out of range", req.rd_addr);
+`ifdef AMB_FAIL_FAST
+        $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
       end else begin
         word = sense(int'(req.rd_addr));
       end
@@ -86,6 +89,9 @@ module amb_online_tb_sram
       if (int'(req.wr_addr) >= int'(WORDS)) begin
         errors++;
         $display("ERROR %m: write address %0d out of range", req.wr_addr);
+`ifdef AMB_FAIL_FAST
+        $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
       end else begin
         for (int i = 0; i < int'(IO_W); i++) begin
           if (req.wr_mask[i]) cells[int'(req.wr_addr)][i] = req.wr_data[i];
@@ -96,6 +102,9 @@ module amb_online_tb_sram
     if ((PORT == PORT_SP) && req.rd_en && req.wr_en) begin
       errors++;
       $display("ERROR %m: single-port macro read and written in one cycle");
+`ifdef AMB_FAIL_FAST
+      $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
     end
     due[0]  <= req.rd_en;
     pipe[0] <= word;

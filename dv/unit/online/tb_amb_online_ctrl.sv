@@ -60,6 +60,9 @@ module tb_amb_online_ctrl;
     if (!ok) begin
       errors++;
       $display("ERROR %s", what);
+`ifdef AMB_FAIL_FAST
+      $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
     end
   endtask
 

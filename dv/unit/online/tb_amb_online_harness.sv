@@ -304,6 +304,9 @@ module tb_amb_online_harness
   task automatic error(string text);
     errors++;
     if (errors < 20) $display("ERROR %s cycle %0d: %s", NAME, cycle, text);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endtask
 
   // MONITOR

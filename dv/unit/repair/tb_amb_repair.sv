@@ -23,6 +23,9 @@ module tb_amb_repair
   task automatic fail(input string what);
     errors++;
     if (errors <= 40) $display("ERROR build %0d cycle %0d: %s", BUILD, cycle, what);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endtask
 
   // CONTROLLER

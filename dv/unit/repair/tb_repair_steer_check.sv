@@ -102,6 +102,9 @@ module tb_repair_steer_check
   task automatic fail(input string what);
     errors++;
     if (errors <= 5) $display("ERROR steer collar %0d: %s", COLLAR, what);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endtask
 
   // Expected IO of every data bit: the i-th IO not listed by a valid column entry. Loop bounds

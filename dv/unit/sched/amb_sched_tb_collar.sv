@@ -63,6 +63,9 @@ module amb_sched_tb_collar
   task automatic complain(input string what);
     errors++;
     $display("ERROR collar %0d at %0d: %s", ID, now, what);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endtask
 
   always @(posedge clk or negedge rst_n) begin

@@ -62,6 +62,9 @@ module tb_amb_scheduler;
   task automatic complain(input string what);
     errors++;
     $display("ERROR at %0d: %s", now, what);
+`ifdef AMB_FAIL_FAST
+    $fatal(1, "AMB_FAIL_FAST: stopped at the first error");
+`endif
   endtask
 
   // CYCLE WATCHDOG

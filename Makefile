@@ -3,6 +3,7 @@ BUILDS ?= 0 1 2 3 4
 BUILD ?= 0
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
+REUSE ?= 0
 
 .PHONY: all lint test elab mutants formal coverage synth pnr gates clean
 
@@ -26,8 +27,9 @@ synth:
 formal:
 	BUILD_DIR=$(BUILD_DIR) dv/formal/run.sh
 
+# REUSE=1 takes the coverage data of the last make test in BUILD_DIR instead of running build 0 again
 coverage:
-	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/coverage/run.sh
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) REUSE=$(REUSE) dv/coverage/run.sh
 
 # Layout build, unit by unit (PNR_UNITS, default collar0 collar1 collar2 hub)
 pnr:

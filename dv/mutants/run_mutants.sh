@@ -9,6 +9,7 @@ amb_build_dir
 amb_ccache
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
+benches_list=$root/dv/mutants/benches.txt
 out=$BUILD_DIR/mutants
 jobs=${JOBS:-2}
 # A mutant run normally takes under a minute; the limit sits far above that, so only a hang
@@ -65,6 +66,8 @@ run_one() {
     "$copy/$file" >"$copy/$file.mut" && mv "$copy/$file.mut" "$copy/$file"
 
   # A unit bench stops at its first failing configuration (FAIL_FAST), which is enough to kill.
+  # A mutant listed in benches.txt first builds only the benches named there, and the whole test
+  # runs when they do not kill it.
   local log="$copy/test.log" rc
   case "$test" in
     unit:*)
@@ -72,9 +75,20 @@ run_one() {
         echo "NOTEST m$id $unit ($test has no run.sh)"
         return 1
       fi
-      (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
-        timeout "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
-      rc=$?
+      local benches=""
+      [ -f "$benches_list" ] && benches=$(awk -v m="m$id" '$1 == m { $1 = ""; sub(/^ +/, ""); print }' "$benches_list")
+      rc=0
+      if [ -n "$benches" ]; then
+        (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 BENCHES="$benches" \
+          timeout "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
+        rc=$?
+        [ "$rc" -eq 0 ] && echo "NOTE benches $benches did not kill m$id, running all of $test" >>"$log"
+      fi
+      if [ -z "$benches" ] || [ "$rc" -eq 0 ]; then
+        (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
+          timeout "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >>"$log" 2>&1
+        rc=$?
+      fi
       ;;
     top:*)
       local spec=${test#top:}
@@ -127,7 +141,7 @@ run_one() {
   return 1
 }
 export -f run_one amb_cpu
-export root out waivers MUTANT_TIMEOUT
+export root out waivers benches_list MUTANT_TIMEOUT
 
 if [ ! -f "$table" ]; then
   echo "mutant table $table missing"

@@ -8,6 +8,8 @@ out=${BUILD_DIR:-$root/build}/unit_collar
 jobs=${JOBS:-2}
 seed=${SEED:-1}
 status=0
+# BENCHES names the benches to run, by default all of them
+benches=${BENCHES:-tb_amb_collar_port tb_amb_collar}
 
 port_sources=(
   "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_repair_steer.sv"
@@ -26,6 +28,7 @@ collar_sources=(
 run() {
   local top=$1
   shift
+  [[ " $benches " == *" $top "* ]] || return 0
   local dir=$out/$top
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -83,18 +83,52 @@ Builds are selected by the `BUILD` parameter of `amb_top`: 0 default (16 collars
 
 The test command is `.ci/run`. It runs `make lint` (Verilator `-Wall` and slang on every build),
 `make elab` (Yosys: no latch, loop, undriven or multiply driven net), `make test` (unit testbenches
-and top-level tests from `dv/tests/cases/*.list`), `make formal` (SymbiYosys proofs and their
-Verilator runs) and `make mutants`, and ends with `N passed, N failed`. Tests listed in
-`dv/known_issues.txt` run and report but do not fail it. `make coverage`, `make synth`, `make pnr`
-and `make gates` run outside CI.
+and top-level tests from `dv/tests/cases/*.list`), `make coverage`, `make formal` (SymbiYosys
+proofs and their Verilator runs) and `make mutants`, and ends with `N passed, N failed`. Tests
+listed in `dv/known_issues.txt` run and report but do not fail it. `make synth`, `make pnr` and
+`make gates` run outside CI.
+
+`make test` builds the testbench once per build and runs every test of that build on that binary.
+Build 0 is compiled with line, branch and cover point coverage, and each of its runs writes its own
+data file. In CI, `make coverage REUSE=1` merges those files and adds only the report. Alone,
+`make coverage` compiles and runs build 0 itself. The C++ of the builds up to 16 collars is compiled
+at `-O1` and that of the 64-collar build at `-O0` (`CXX_OPT`, `CXX_OPT_WIDE`).
+
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and builds only
+the unit bench that the row names, at `-O0` and with `AMB_FAIL_FAST` defined, so the bench stops
+with `$fatal` at its first error. Only the mutant runner defines it. `dv/mutants/benches.txt` cuts
+a unit test to the benches that compile the mutated file, and the whole test runs when they do
+not kill the mutant.
 
 `make lint` runs Verilator twice per build, with its DFG optimization on and with `-fno-dfg`.
 DFG folds some combinational paths before the loop check, so a false loop that it hides in one
 run still fails the other.
 
+The runners share `dv/lib.sh` for the build folder, the compiler cache (ccache, in the build
+folder, so a fresh build folder starts cold), the test list and the unit bench list. `TESTS`,
+`TEST_BUILDS`, `UNITS` and `JOBS` select a subset, for example
+`TESTS='^march_faults$' TEST_BUILDS=0 UNITS=none JOBS=2 dv/run_tests.sh`.
+
 Needed on the machine: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with its
-solvers, OpenOCD, GCC, Python 3 with NumPy. `.ci/run` installs the Debian packages among them, and
-NumPy from PyPI, when they are missing.
+solvers, OpenOCD, GCC, Python 3 with NumPy. `.ci/run` runs `apt-get update` and installs the Debian
+packages among them (and ccache) on every run, installs NumPy from PyPI when it is missing, and
+passes with an empty `HOME`.
+
+The two-core CI time has not been measured yet. One run
+(`taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run`, fresh build folder and cold ccache) shared
+its two cores with other jobs on the machine (load average 20 to 32 on 8 cores, with swapping). It
+got about a third of the two cores and was stopped after 100 minutes, inside `make test`, before
+any top-level test had run. Its figures, wall and CPU seconds, are below. Wall times are inflated
+by the sharing, so only the CPU seconds carry over to an idle machine.
+
+| Stage or task | Make target | Wall (s) | CPU (s) |
+|---|---|---|---|
+| lint, builds 0 to 4 (beside elab) | `make lint` | 581 | 331 |
+| elab, builds 0 to 4 (beside lint) | `make elab` | 452 | 241 |
+| testbench compiles, builds 0 (with coverage) to 5 | `make test` | 4,027 summed | 2,223 |
+| unit benches bira, access, fifo, online, ram | `make test` | 1,849 summed | 768 |
+| unit benches collar and bira_mc (stopped at the 1,800 s limit) | `make test` | 3,612 summed | 623 |
+| mutants m1 and m3 to m6, two at a time, each on its unit bench | `make mutants` | 115 to 304 each | 37 to 72 each |
 
 ## Layout and sign-off
 

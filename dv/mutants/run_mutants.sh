@@ -37,6 +37,12 @@ run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local copy="$out/m$id"
   local start=$SECONDS
+  # A unit test that failed unmutated in make test of this build folder kills nothing
+  local base_rc="$BUILD_DIR/tests/unit/${test#unit:}.rc"
+  if [[ "$test" == unit:* ]] && [ -f "$base_rc" ] && [ "$(cat "$base_rc")" != 0 ]; then
+    echo "NOBASE m$id $unit ($test fails unmutated in make test, see $BUILD_DIR/tests/unit/${test#unit:}.log)"
+    return 1
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
@@ -141,7 +147,7 @@ run_one() {
   return 1
 }
 export -f run_one amb_cpu
-export root out waivers benches_list MUTANT_TIMEOUT
+export root out waivers benches_list MUTANT_TIMEOUT BUILD_DIR
 
 if [ ! -f "$table" ]; then
   echo "mutant table $table missing"
@@ -170,6 +176,6 @@ done | sort -t$'\t' -k1,1nr -k2,2n | while IFS=$'\t' read -r _ id unit file line
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
 echo "$results" | sort -V -k2,2
 passed=$(echo "$results" | grep -cE '^(KILLED|WAIVED|EQUIVALENT)')
-failed=$(echo "$results" | grep -cE '^(SURVIVED|GONE|NOBUILD|TIMEOUT|NOTEST)')
+failed=$(echo "$results" | grep -cE '^(SURVIVED|GONE|NOBUILD|TIMEOUT|NOTEST|NOBASE)')
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

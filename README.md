@@ -98,7 +98,8 @@ at `-O1` and that of the 64-collar build at `-O0` (`CXX_OPT`, `CXX_OPT_WIDE`).
 the unit bench that the row names, at `-O0` and with `AMB_FAIL_FAST` defined, so the bench stops
 with `$fatal` at its first error. Only the mutant runner defines it. `dv/mutants/benches.txt` cuts
 a unit test to the benches that compile the mutated file, and the whole test runs when they do
-not kill the mutant.
+not kill the mutant. A mutant whose unit test failed unmutated in `make test` of the same build
+folder is reported NOBASE and fails the stage.
 
 `make lint` runs Verilator twice per build, with its DFG optimization on and with `-fno-dfg`.
 DFG folds some combinational paths before the loop check, so a false loop that it hides in one

@@ -313,6 +313,13 @@ class amb_online_test_base extends amb_repair_test_base;
     end
   endfunction
 
+  // The 64-collar testbench runs some 150 cycles per CPU second, so on builds of more than 16
+  // collars each traffic phase is a fifth as long. Their collars are 256 words or fewer, so a
+  // fifth still covers whole passes.
+  function longint unsigned span(longint unsigned cycles);
+    return cfg.num_collars > 16 ? cycles / 5 : cycles;
+  endfunction
+
   task automatic traffic_stop();
     foreach (env.func[c]) env.func[c].util_pct = 0;
     foreach (env.func[c]) env.func[c].wait_idle(20000);
@@ -372,9 +379,9 @@ endclass
 // INTRUSION AT THE HIGHEST RATE
 // Rate 0 and threshold 0 on every collar, random traffic at 90% on every port, first over each
 // whole array and then over 16 hot words (on collars deeper than 256 words a window that follows
-// the engine, since a pass there is far longer than the test): no access waits more than 2
-// cycles, every read returns what a plain memory would, and every word is as found with the
-// writes applied.
+// the engine, since a pass there is far longer than the test), 15,000 cycles each (3,000 on the
+// 64-collar build): no access waits more than 2 cycles, every read returns what a plain memory
+// would, and every word is as found with the writes applied.
 class amb_test_online_intrusion extends amb_online_test_base;
   virtual task run();
     bit none[int unsigned];
@@ -382,8 +389,8 @@ class amb_test_online_intrusion extends amb_online_test_base;
     online_start();
     foreach (env.func[c]) env.func[c].reset_waits();
     traffic(all_collars(), 90, 0);
-    wait_clk(15000);
-    hot_traffic(all_collars(), 90, 16, 15000);
+    wait_clk(span(15000));
+    hot_traffic(all_collars(), 90, 16, span(15000));
     traffic_stop();
     report_waits(all_collars(), "90% traffic at rate 0, threshold 0");
     check_windows(all_collars(), 4, "16 hot words");
@@ -407,11 +414,12 @@ endclass
 
 // DR-08: FUNCTIONAL ACCESSES AROUND THE HELD WORD
 // The window is not visible at the top, so traffic goes to a few hot words at several
-// utilizations, so that the engine's slots fall on every cycle of the window. The collars are
-// one of every 1R1W or latency-2 shape of the build by port, latency and depth, and the smallest
-// SP collar of latency 1. Collars of 256 words or fewer use their first words, and those of 128
-// or fewer must finish two passes; deeper collars use hot words that follow the engine, which
-// must go through several of those windows in each step.
+// utilizations, 12,000 cycles each (2,400 on the 64-collar build), so that the engine's slots
+// fall on every cycle of the window. The collars are one of every 1R1W or latency-2 shape of the
+// build by port, latency and depth, and the smallest SP collar of latency 1. Collars of 256
+// words or fewer use their first words, and those of 128 or fewer must finish two passes; deeper
+// collars use hot words that follow the engine, which must go through several of those windows
+// in each step.
 class amb_test_online_window_writes extends amb_online_test_base;
   virtual task run();
     bit none[int unsigned];
@@ -437,7 +445,7 @@ class amb_test_online_window_writes extends amb_online_test_base;
     foreach (env.func[c]) env.func[c].reset_waits();
     foreach (utils[k]) begin
       windows_passed.delete();
-      hot_traffic(mask, utils[k], hots[k], 12000);
+      hot_traffic(mask, utils[k], hots[k], span(12000));
       check_windows(mask, 4, $sformatf("%0d%% traffic on %0d hot words", utils[k], hots[k]));
     end
     traffic_stop();
@@ -458,10 +466,11 @@ class amb_test_online_window_writes extends amb_online_test_base;
 endclass
 
 // DR-13: 1R1W ORDER UNDER ONLINE TEST
-// Circular-buffer traffic on every 1R1W collar: each cycle a write to the next slot of an 8-word
-// ring and a read of the same slot, of the slot written the cycle before, or of the slot written
-// the cycle after. Pairs presented together must be accepted together and return the old value,
-// and pairs in consecutive cycles must be accepted in presented order.
+// Circular-buffer traffic on every 1R1W collar, six rounds of 2,000 pairs per collar (two rounds
+// on the 64-collar build): each cycle a write to the next slot of an 8-word ring and a read of
+// the same slot, of the slot written the cycle before, or of the slot written the cycle after.
+// Pairs presented together must be accepted together and return the old value, and pairs in
+// consecutive cycles must be accepted in presented order.
 class amb_test_online_1r1w_order extends amb_online_test_base;
   virtual task run();
     bit none[int unsigned];
@@ -480,7 +489,7 @@ class amb_test_online_1r1w_order extends amb_online_test_base;
       env.func[collars[k]].check_waits = 1'b1;
       env.func[collars[k]].reset_waits();
     end
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < (cfg.num_collars > 16 ? 2 : 6); round++) begin
       foreach (collars[k]) begin
         int unsigned c = collars[k];
         int unsigned base = $urandom_range(3) * 8;

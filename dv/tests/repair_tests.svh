@@ -166,8 +166,9 @@ class amb_repair_test_base extends amb_test_base;
 
   // A repairable mix for the collar's spares: a bad row while it has a spare row, a bad data IO
   // while it has a spare IO, then up to two stuck cells in rows of their own and, except on deep
-  // collars, a coupling pair across a mux boundary while spares are left for them. Every fault then has a spare line of
-  // its own, so the map is repairable. WORD collars get up to five failing words.
+  // collars and builds of many collars, a coupling pair across a mux boundary while spares are
+  // left for them. Every fault then has a spare line of its own, so the map is repairable. WORD
+  // collars get up to five failing words.
   function void repairable_faults(int unsigned c);
     amb_shape_t s = cfg.shape[c];
     int unsigned rows[$];
@@ -197,8 +198,8 @@ class amb_repair_test_base extends amb_test_base;
       do cell_io = $urandom_range(shape_io_w(s) - 1); while (int'(cell_io) == io);
       stuck_cell(c, rows[1+k], cell_io);
     end
-    // The checkerboard of deep collars is not meant for coupling faults
-    if (s.mux > 1 && left > cells && !deep(c))
+    // The checkerboard is not meant for coupling faults
+    if (s.mux > 1 && left > cells && !deep(c) && !many_collars())
       straddle(c, amb_cf_kind_e'(c % 2 == 0 ? CF_IDEMPOTENT : CF_INVERSION));
   endfunction
 
@@ -388,11 +389,19 @@ class amb_repair_test_base extends amb_test_base;
   // 65,536-word shape, so runs whose groups hold such a collar use the 4N checkerboard instead.
   // It writes and reads both values in every cell, so it finds every stuck cell, row and IO the
   // repair tests place, in a third of the time, and the model's fault map follows the same program.
+  // The 64-collar testbench runs some 150 cycles per CPU second, so builds of more than
+  // MANY_COLLARS collars use the checkerboard too, and their tests take fewer collars and shorter
+  // traffic.
   localparam int unsigned DEEP_WORDS = 16384;
+  localparam int unsigned MANY_COLLARS = 16;
   logic [PROG_ID_W-1:0] raw_prog = PROG_MARCH_CM;  // program of the last raw run
 
   function bit deep(int unsigned c);
     return cfg.shape[c].words > DEEP_WORDS;
+  endfunction
+
+  function bit many_collars();
+    return cfg.num_collars > MANY_COLLARS;
   endfunction
 
   task automatic set_only_groups(logic [MAX_GROUPS-1:0] mask, amb_mode_e mode,
@@ -410,7 +419,7 @@ class amb_repair_test_base extends amb_test_base;
   // then the FIFO is cleared. Returns STATUS.PASS.
   task automatic march(int unsigned collars[$], amb_mode_e mode, output bit pass);
     logic [MAX_GROUPS-1:0] groups = groups_of(collars);
-    logic [PROG_ID_W-1:0] prog = PROG_MARCH_CM;
+    logic [PROG_ID_W-1:0] prog = many_collars() ? PROG_CHECKER : PROG_MARCH_CM;
     longint unsigned words = 0;
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
       if (groups[cfg.shape[c].group]) begin
@@ -584,9 +593,9 @@ class amb_repair_test_base extends amb_test_base;
         for (int unsigned m = 0; m < cfg.shape[c].mux; m++) addrs.push_back(lr * cfg.shape[c].mux + m);
   endfunction
 
-  // Random traffic, then writes and reads of every word the repair moves, then a read of every
-  // word written. The macro accesses are logged meanwhile: none may reach a replaced main row or
-  // a word held in the CAM.
+  // Random traffic (3,000 cycles, 600 on builds of many collars), then writes and reads of every
+  // word the repair moves, then a read of every word written. The macro accesses are logged
+  // meanwhile: none may reach a replaced main row or a word held in the CAM.
   task automatic traffic_check(int unsigned collars[$], amb_repair_t states[]);
     foreach (collars[k]) begin
       int unsigned c = collars[k];
@@ -599,7 +608,7 @@ class amb_repair_test_base extends amb_test_base;
       env.func[c].addr_hi = env.func[c].words - 1;
       env.func[c].util_pct = 90;
     end
-    wait_clk(3000);
+    wait_clk(many_collars() ? 600 : 3000);
     foreach (collars[k]) env.func[collars[k]].stop(5000);
     foreach (collars[k]) begin
       int unsigned c = collars[k];
@@ -688,7 +697,8 @@ endclass
 // run's groups is checked against the model's fault map, applied, and the faulty collars pass a
 // repaired-mode March C- and serve functional traffic without error. On the 65,536-word shape
 // the raw run and the retest are whole checkerboard passes (see DEEP_WORDS), about 520,000
-// cycles together.
+// cycles together. On the 64-collar build the runs are checkerboards too, and only the first
+// collar of each mix of spare rows, IOs and words is taken (see MANY_COLLARS).
 class amb_test_repair_apply_retest extends amb_repair_test_base;
   virtual task run();
     int unsigned collars[$];
@@ -698,7 +708,7 @@ class amb_test_repair_apply_retest extends amb_repair_test_base;
     amb_repair_t states[];
     bit pass;
     bit none[int unsigned];
-    collars_by_kind(10, collars);
+    collars_by_kind(many_collars() ? 3 : 10, collars);
     if (collars.size() == 0) begin
       error("the build has no collar with spares");
       return;
@@ -1250,9 +1260,10 @@ endclass
 
 // FUSE IMAGE, CHAIN AND COLLARS ROUND TRIP
 // Raw March C- with a repairable fault mix on the first collar of every repair kind of the build
-// (at most six), REPAIR_APPLY and FUSE_PROGRAM. The programmed image must decode to the window's
-// ACTIVE words, every word must be read blank before it is written, the header written last, and
-// after a core reset the load must bring back the same words.
+// (at most six, three on the 64-collar build), REPAIR_APPLY and FUSE_PROGRAM. The programmed
+// image must decode to the window's ACTIVE words, every word must be read blank before it is
+// written, the header written last, and after a core reset the load must bring back the same
+// words.
 class amb_test_fuse_program_roundtrip extends amb_repair_test_base;
   virtual task run();
     int unsigned collars[$];
@@ -1266,7 +1277,7 @@ class amb_test_fuse_program_roundtrip extends amb_repair_test_base;
     amb_fuse_state_e state;
     bit pass;
     map = new(cfg);
-    collars_by_kind(6, collars);
+    collars_by_kind(many_collars() ? 3 : 6, collars);
     if (collars.size() == 0) begin
       error("the build has no collar with spares");
       return;

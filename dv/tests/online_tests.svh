@@ -105,16 +105,18 @@ class amb_online_test_base extends amb_repair_test_base;
     end
   endtask
 
-  // Per collar: passes within the bound, no error unless expected, signatures equal
+  // Per collar: passes within the bound, no error unless expected, signatures equal. The engines
+  // go on while the windows are read, so the bound takes the cycles up to each collar's own read.
   task automatic check_collars(logic [63:0] which, bit expect_err[int unsigned]);
-    longint unsigned elapsed = env.vif.cycle - start_cycle;
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
       logic [31:0] state;
       logic [31:0] error_word;
       logic [31:0] expected;
       logic [31:0] observed;
+      longint unsigned elapsed;
       bit want_err = expect_err.exists(c) && expect_err[c];
       reg_read(window(c, 40), state);
+      elapsed = env.vif.cycle - start_cycle;
       reg_read(window(c, 41), error_word);
       if (!which[c]) begin
         check(state == 0 && error_word == 0, $sformatf(
@@ -313,7 +315,7 @@ class amb_online_test_base extends amb_repair_test_base;
     end
   endfunction
 
-  // The 64-collar testbench runs some 150 cycles per CPU second, so on builds of more than 16
+  // The 64-collar testbench runs about 140 cycles per CPU second, so on builds of more than 16
   // collars each traffic phase is a fifth as long. Their collars are 256 words or fewer, so a
   // fifth still covers whole passes.
   function longint unsigned span(longint unsigned cycles);

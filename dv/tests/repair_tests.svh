@@ -389,7 +389,7 @@ class amb_repair_test_base extends amb_test_base;
   // 65,536-word shape, so runs whose groups hold such a collar use the 4N checkerboard instead.
   // It writes and reads both values in every cell, so it finds every stuck cell, row and IO the
   // repair tests place, in a third of the time, and the model's fault map follows the same program.
-  // The 64-collar testbench runs some 150 cycles per CPU second, so builds of more than
+  // The 64-collar testbench runs about 140 cycles per CPU second, so builds of more than
   // MANY_COLLARS collars use the checkerboard too, and their tests take fewer collars and shorter
   // traffic.
   localparam int unsigned DEEP_WORDS = 16384;

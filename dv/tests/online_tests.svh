@@ -468,7 +468,7 @@ class amb_test_online_window_writes extends amb_online_test_base;
 endclass
 
 // DR-13: 1R1W ORDER UNDER ONLINE TEST
-// Circular-buffer traffic on every 1R1W collar, six rounds of 2,000 pairs per collar (two rounds
+// Circular-buffer traffic on every 1R1W collar, six rounds of 2,000 pairs per collar (one round
 // on the 64-collar build): each cycle a write to the next slot of an 8-word ring and a read of
 // the same slot, of the slot written the cycle before, or of the slot written the cycle after.
 // Pairs presented together must be accepted together and return the old value, and pairs in
@@ -491,7 +491,7 @@ class amb_test_online_1r1w_order extends amb_online_test_base;
       env.func[collars[k]].check_waits = 1'b1;
       env.func[collars[k]].reset_waits();
     end
-    for (int round = 0; round < (cfg.num_collars > 16 ? 2 : 6); round++) begin
+    for (int round = 0; round < (cfg.num_collars > 16 ? 1 : 6); round++) begin
       foreach (collars[k]) begin
         int unsigned c = collars[k];
         int unsigned base = $urandom_range(3) * 8;

@@ -227,6 +227,23 @@ class amb_repair_test_base extends amb_test_base;
     return REG_COLLAR_WINDOW + 16'(256 * c + 4 * r);
   endfunction
 
+  // Entry k of the window's 16 (rows, column entries, words). On builds of many collars only the
+  // entries a shape has are read and the others are taken as 0, because a window read there costs
+  // tens of CPU milliseconds and a 64-collar build has at most two entries per collar.
+  function bit entry_read(int unsigned c, int unsigned k);
+    amb_shape_t s = cfg.shape[c];
+    if (!many_collars()) return 1'b1;
+    if (k < 4) return k < s.spare_rows;
+    if (k < 8) return k - 4 < s.spare_cols;
+    return k - 8 < s.spare_words;
+  endfunction
+
+  task automatic read_entry(int unsigned c, int unsigned base, int unsigned k,
+                            output logic [31:0] word);
+    word = '0;
+    if (entry_read(c, k)) reg_read(window(c, base + k), word);
+  endtask
+
   task automatic read_result(int unsigned c, output amb_result_t result);
     logic [31:0] word;
     reg_read(window(c, 5), word);
@@ -238,15 +255,15 @@ class amb_repair_test_base extends amb_test_base;
     result.words_used = word[15:12];
     result.state = '0;
     for (int k = 0; k < 4; k++) begin
-      reg_read(window(c, 8 + k), word);
+      read_entry(c, 8, k, word);
       result.state.row_valid[k] = word[31];
       result.state.row[k] = word[15:0];
-      reg_read(window(c, 12 + k), word);
+      read_entry(c, 8, 4 + k, word);
       result.state.col_valid[k] = word[31];
       result.state.col[k] = word[7:0];
     end
     for (int k = 0; k < 8; k++) begin
-      reg_read(window(c, 16 + k), word);
+      read_entry(c, 8, 8 + k, word);
       result.state.word_valid[k] = word[31];
       result.state.word[k] = word[15:0];
     end
@@ -260,7 +277,7 @@ class amb_repair_test_base extends amb_test_base;
     reg_read(window(c, 6), word);
     valid_word = word;
     for (int k = 0; k < 16; k++) begin
-      reg_read(window(c, 24 + k), word);
+      read_entry(c, 24, k, word);
       words[k] = word;
     end
     for (int k = 0; k < 4; k++) begin

@@ -166,8 +166,9 @@ class amb_repair_test_base extends amb_test_base;
 
   // A repairable mix for the collar's spares: a bad row while it has a spare row, a bad data IO
   // while it has a spare IO, then up to two stuck cells in rows of their own and, except on deep
-  // collars, a coupling pair across a mux boundary while spares are left for them. Every fault then has a spare line of
-  // its own, so the map is repairable. WORD collars get up to five failing words.
+  // collars and builds of many collars, a coupling pair across a mux boundary while spares are
+  // left for them. Every fault then has a spare line of its own, so the map is repairable. WORD
+  // collars get up to five failing words.
   function void repairable_faults(int unsigned c);
     amb_shape_t s = cfg.shape[c];
     int unsigned rows[$];
@@ -197,8 +198,8 @@ class amb_repair_test_base extends amb_test_base;
       do cell_io = $urandom_range(shape_io_w(s) - 1); while (int'(cell_io) == io);
       stuck_cell(c, rows[1+k], cell_io);
     end
-    // The checkerboard of deep collars is not meant for coupling faults
-    if (s.mux > 1 && left > cells && !deep(c))
+    // The checkerboard is not meant for coupling faults
+    if (s.mux > 1 && left > cells && !deep(c) && !many_collars())
       straddle(c, amb_cf_kind_e'(c % 2 == 0 ? CF_IDEMPOTENT : CF_INVERSION));
   endfunction
 
@@ -226,6 +227,23 @@ class amb_repair_test_base extends amb_test_base;
     return REG_COLLAR_WINDOW + 16'(256 * c + 4 * r);
   endfunction
 
+  // Entry k of the window's 16 (rows, column entries, words). On builds of many collars only the
+  // entries a shape has are read and the others are taken as 0, because a window read there costs
+  // tens of CPU milliseconds and a 64-collar build has at most two entries per collar.
+  function bit entry_read(int unsigned c, int unsigned k);
+    amb_shape_t s = cfg.shape[c];
+    if (!many_collars()) return 1'b1;
+    if (k < 4) return k < s.spare_rows;
+    if (k < 8) return k - 4 < s.spare_cols;
+    return k - 8 < s.spare_words;
+  endfunction
+
+  task automatic read_entry(int unsigned c, int unsigned base, int unsigned k,
+                            output logic [31:0] word);
+    word = '0;
+    if (entry_read(c, k)) reg_read(window(c, base + k), word);
+  endtask
+
   task automatic read_result(int unsigned c, output amb_result_t result);
     logic [31:0] word;
     reg_read(window(c, 5), word);
@@ -237,15 +255,15 @@ class amb_repair_test_base extends amb_test_base;
     result.words_used = word[15:12];
     result.state = '0;
     for (int k = 0; k < 4; k++) begin
-      reg_read(window(c, 8 + k), word);
+      read_entry(c, 8, k, word);
       result.state.row_valid[k] = word[31];
       result.state.row[k] = word[15:0];
-      reg_read(window(c, 12 + k), word);
+      read_entry(c, 8, 4 + k, word);
       result.state.col_valid[k] = word[31];
       result.state.col[k] = word[7:0];
     end
     for (int k = 0; k < 8; k++) begin
-      reg_read(window(c, 16 + k), word);
+      read_entry(c, 8, 8 + k, word);
       result.state.word_valid[k] = word[31];
       result.state.word[k] = word[15:0];
     end
@@ -259,7 +277,7 @@ class amb_repair_test_base extends amb_test_base;
     reg_read(window(c, 6), word);
     valid_word = word;
     for (int k = 0; k < 16; k++) begin
-      reg_read(window(c, 24 + k), word);
+      read_entry(c, 24, k, word);
       words[k] = word;
     end
     for (int k = 0; k < 4; k++) begin
@@ -388,11 +406,19 @@ class amb_repair_test_base extends amb_test_base;
   // 65,536-word shape, so runs whose groups hold such a collar use the 4N checkerboard instead.
   // It writes and reads both values in every cell, so it finds every stuck cell, row and IO the
   // repair tests place, in a third of the time, and the model's fault map follows the same program.
+  // The 64-collar testbench runs about 140 cycles per CPU second, so builds of more than
+  // MANY_COLLARS collars use the checkerboard too, and their tests take fewer collars and shorter
+  // traffic.
   localparam int unsigned DEEP_WORDS = 16384;
+  localparam int unsigned MANY_COLLARS = 16;
   logic [PROG_ID_W-1:0] raw_prog = PROG_MARCH_CM;  // program of the last raw run
 
   function bit deep(int unsigned c);
     return cfg.shape[c].words > DEEP_WORDS;
+  endfunction
+
+  function bit many_collars();
+    return cfg.num_collars > MANY_COLLARS;
   endfunction
 
   task automatic set_only_groups(logic [MAX_GROUPS-1:0] mask, amb_mode_e mode,
@@ -410,7 +436,7 @@ class amb_repair_test_base extends amb_test_base;
   // then the FIFO is cleared. Returns STATUS.PASS.
   task automatic march(int unsigned collars[$], amb_mode_e mode, output bit pass);
     logic [MAX_GROUPS-1:0] groups = groups_of(collars);
-    logic [PROG_ID_W-1:0] prog = PROG_MARCH_CM;
+    logic [PROG_ID_W-1:0] prog = many_collars() ? PROG_CHECKER : PROG_MARCH_CM;
     longint unsigned words = 0;
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
       if (groups[cfg.shape[c].group]) begin
@@ -584,9 +610,9 @@ class amb_repair_test_base extends amb_test_base;
         for (int unsigned m = 0; m < cfg.shape[c].mux; m++) addrs.push_back(lr * cfg.shape[c].mux + m);
   endfunction
 
-  // Random traffic, then writes and reads of every word the repair moves, then a read of every
-  // word written. The macro accesses are logged meanwhile: none may reach a replaced main row or
-  // a word held in the CAM.
+  // Random traffic (3,000 cycles, 600 on builds of many collars), then writes and reads of every
+  // word the repair moves, then a read of every word written. The macro accesses are logged
+  // meanwhile: none may reach a replaced main row or a word held in the CAM.
   task automatic traffic_check(int unsigned collars[$], amb_repair_t states[]);
     foreach (collars[k]) begin
       int unsigned c = collars[k];
@@ -599,7 +625,7 @@ class amb_repair_test_base extends amb_test_base;
       env.func[c].addr_hi = env.func[c].words - 1;
       env.func[c].util_pct = 90;
     end
-    wait_clk(3000);
+    wait_clk(many_collars() ? 600 : 3000);
     foreach (collars[k]) env.func[collars[k]].stop(5000);
     foreach (collars[k]) begin
       int unsigned c = collars[k];
@@ -688,7 +714,8 @@ endclass
 // run's groups is checked against the model's fault map, applied, and the faulty collars pass a
 // repaired-mode March C- and serve functional traffic without error. On the 65,536-word shape
 // the raw run and the retest are whole checkerboard passes (see DEEP_WORDS), about 520,000
-// cycles together.
+// cycles together. On the 64-collar build the runs are checkerboards too, and only the first
+// collar of each mix of spare rows, IOs and words is taken (see MANY_COLLARS).
 class amb_test_repair_apply_retest extends amb_repair_test_base;
   virtual task run();
     int unsigned collars[$];
@@ -698,7 +725,7 @@ class amb_test_repair_apply_retest extends amb_repair_test_base;
     amb_repair_t states[];
     bit pass;
     bit none[int unsigned];
-    collars_by_kind(10, collars);
+    collars_by_kind(many_collars() ? 3 : 10, collars);
     if (collars.size() == 0) begin
       error("the build has no collar with spares");
       return;
@@ -1250,9 +1277,10 @@ endclass
 
 // FUSE IMAGE, CHAIN AND COLLARS ROUND TRIP
 // Raw March C- with a repairable fault mix on the first collar of every repair kind of the build
-// (at most six), REPAIR_APPLY and FUSE_PROGRAM. The programmed image must decode to the window's
-// ACTIVE words, every word must be read blank before it is written, the header written last, and
-// after a core reset the load must bring back the same words.
+// (at most six, three on the 64-collar build), REPAIR_APPLY and FUSE_PROGRAM. The programmed
+// image must decode to the window's ACTIVE words, every word must be read blank before it is
+// written, the header written last, and after a core reset the load must bring back the same
+// words.
 class amb_test_fuse_program_roundtrip extends amb_repair_test_base;
   virtual task run();
     int unsigned collars[$];
@@ -1266,7 +1294,7 @@ class amb_test_fuse_program_roundtrip extends amb_repair_test_base;
     amb_fuse_state_e state;
     bit pass;
     map = new(cfg);
-    collars_by_kind(6, collars);
+    collars_by_kind(many_collars() ? 3 : 6, collars);
     if (collars.size() == 0) begin
       error("the build has no collar with spares");
       return;

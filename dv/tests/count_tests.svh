@@ -361,11 +361,105 @@ class amb_test_count_march extends amb_count_test_base;
   endtask
 endclass
 
+// COUNTS OVER A MIX OF SHAPES
+// Every collar of the build runs with faults, in two runs: March C+ with even groups in raw mode
+// and odd groups in repaired mode, then March C- with the modes swapped, over the same faults.
+// Even collars get a stuck IO, a spare one where the collar has spare columns, so their row
+// tables overflow in the raw run. Odd collars get a bad row and scattered cells in 5, 8, 9 or 11 rows, so their
+// tables end short of full, exactly full, or one or three rows over. Collars with spare rows also
+// get a stuck cell in a spare row, which only the raw run sees. Every count word of every collar
+// is compared with the model after each run.
+class amb_test_count_sweep extends amb_count_test_base;
+  bit saw_exact_full;
+  bit saw_short;
+  bit saw_overflow;
+  bit saw_io_saturated;
+  bit saw_spare_row;
+  bit saw_spare_io;
+
+  function void place_faults(int unsigned c);
+    amb_shape_t s = cfg.shape[c];
+    int unsigned rows[$];
+    int unsigned scattered;
+    if (c % 2 == 0) begin
+      int unsigned io = s.spare_cols != 0 ? s.data_bits + $urandom_range(s.spare_cols - 1) :
+          $urandom_range(s.data_bits - 1);
+      void'(io_stuck(c, io, random_bit()));
+      scattered = 3;
+    end else begin
+      int unsigned counts[4] = '{4, 7, 8, 10};
+      scattered = counts[(c / 2) % 4];
+    end
+    distinct(scattered + 1, rows_of(c), rows);
+    void'(row_stuck(c, rows[0]));
+    for (int unsigned k = 1; k <= scattered; k++)
+      stuck_cell(c, rows[k], $urandom_range(s.data_bits - 1));
+    if (s.spare_rows != 0)
+      stuck_cell(c, $urandom_range(s.spare_rows - 1), $urandom_range(s.data_bits - 1), 1'b1);
+  endfunction
+
+  // What the model's counts of collar c reach, so that the test sees its own cases come up
+  function void note(int unsigned c);
+    amb_count_model counts = expected[c];
+    int unsigned main_rows = rows_of(c);
+    if (counts.overflow) saw_overflow = 1'b1;
+    else if (counts.row.size() == COUNT_ROWS) saw_exact_full = 1'b1;
+    else if (counts.row.size() != 0) saw_short = 1'b1;
+    foreach (counts.row[k]) if (counts.row[k] >= main_rows) saw_spare_row = 1'b1;
+    for (int unsigned i = 0; i < counts.width; i++) begin
+      if (counts.io_count[i] == 255) saw_io_saturated = 1'b1;
+      if (i >= cfg.shape[c].data_bits && counts.io_count[i] != 0) saw_spare_io = 1'b1;
+    end
+  endfunction
+
+  task automatic sweep_run(int unsigned number, logic [PROG_ID_W-1:0] prog_id,
+                           amb_march_prog prog, bit raw_parity);
+    bit collars[int unsigned];
+    amb_mode_e mode[int unsigned];
+    bit pass;
+    string what = $sformatf("after run %0d (%s)", number, prog.name);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      collars[c] = 1'b1;
+      mode[c] = cfg.shape[c].group % 2 == raw_parity ? MODE_RAW : MODE_REPAIRED;
+    end
+    run_groups(collars, mode, prog_id, prog, 1'b0, 1'b0, pass);
+    check(!pass, $sformatf("run %0d with faults passed", number));
+    check(ran.size() == cfg.num_collars, $sformatf("run %0d: %0d of %0d collars ran", number,
+                                                   ran.size(), cfg.num_collars));
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      note(c);
+      expect_counts(c, what);
+      expect_fail_count(c, what);
+    end
+  endtask
+
+  virtual task run();
+    reset_expected();
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      expect_counts(c, "after reset", 1'b0);
+      place_faults(c);
+    end
+    sweep_run(1, PROG_MARCH_CP, amb_march_prog::march_cp(), 1'b0);
+    wait_clk(1100);
+    sweep_run(2, PROG_MARCH_CM, amb_march_prog::march_cm(), 1'b1);
+    check(saw_overflow, "no collar overflowed its row table");
+    check(saw_exact_full, "no collar ended with exactly eight rows tracked and no overflow");
+    check(saw_short, "no collar ended with fewer than eight rows tracked");
+    check(saw_io_saturated, "no IO count saturated");
+    check(saw_spare_row, "no spare row was tracked in a raw run");
+    check(saw_spare_io, "no spare IO counted in a raw run");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_count_test_create(string name);
   case (name)
     "count_march": begin
       amb_test_count_march test = new();
+      return test;
+    end
+    "count_sweep": begin
+      amb_test_count_sweep test = new();
       return test;
     end
     default: return null;

@@ -6,7 +6,9 @@
 // and no header unless the header itself failed. A programming of the blank array without faults
 // then succeeds and clears FUSE_VERIFY. Finally the failed contents are put back and a core reset
 // loads them: the load ends as the model decodes the array, releases functional ready within
-// its limit and applies nothing.
+// its limit and applies nothing. The CRC-preserving failure is also loaded under a valid header,
+// as a programming without read-back would leave it, and that load too must end as the model
+// decodes the array.
 typedef enum {
   VERIFY_RECORD_BIT,  // one bit of one record word
   VERIFY_CRC_ESCAPE,  // bits over record words whose loss leaves the CRC-32 unchanged
@@ -270,6 +272,39 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     end
   endtask
 
+  // The array that a programming without read-back would leave: the lost bits under a valid
+  // header. Only the record checks can refuse it, because its CRC still matches. The load ends as
+  // the model decodes the array and releases functional ready within its limit.
+  task automatic load_unverified(bit [31:0] fail[int unsigned]);
+    string what = "CRC-preserving record bits under a header";
+    bit [31:0] fuse[];
+    bit [31:0] words[$];
+    amb_repair_t decoded[];
+    amb_fuse_err_e err;
+    int unsigned records;
+    amb_fuse_state_e state;
+    fuse = new[FUSE_WORDS];
+    foreach (image[w]) begin
+      fuse[w] = image[w] & ~(fail.exists(w) ? fail[w] : '0);
+      words.push_back(fuse[w]);
+    end
+    state = amb_fuse_image::decode(map, fuse, decoded, err, records);
+    info($sformatf("%s: the model loads it as %s, error %0d", what, state.name(), err));
+    check(state != FUSE_BLANK && err != FUSE_ERR_CRC && err != FUSE_ERR_HEADER &&
+          err != FUSE_ERR_COUNT, $sformatf("%s: the model loads it as %s, error %0d", what,
+                                           state.name(), err));
+    env.fuse_blank();
+    env.fuse_burn(words);
+    core_reset_measure(4096 + 3);
+    expect_fuse(state, err, state == FUSE_APPLIED ? int'(n) : -1, what);
+    expect_int(INT_FUSE_ERR, state == FUSE_CORRUPT, what);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      amb_repair_t want = '0;
+      if (state == FUSE_APPLIED) want = decoded[c];
+      expect_active(c, want, 1'b1, what);
+    end
+  endtask
+
   virtual task run();
     bit [31:0] fail[int unsigned];
     map = new(cfg);
@@ -295,11 +330,14 @@ class amb_test_fuse_verify extends amb_repair_test_base;
           readback.push_back(image[w] & ~(fail.exists(w) ? fail[w] : '0));
           if (fail.exists(w)) lost += $countones(image[w] & fail[w]);
         end
-        check(lost >= 2 && amb_fuse_image::crc32(readback) == amb_fuse_image::crc32(words),
-              $sformatf("the CRC-preserving failure loses %0d bits and changes the CRC", lost));
+        check(lost >= 2 && fail.size() >= 2 &&
+              amb_fuse_image::crc32(readback) == amb_fuse_image::crc32(words), $sformatf(
+              "the CRC-preserving failure loses %0d bits in %0d words and changes the CRC", lost,
+              fail.size()));
         info($sformatf("%0d bits over %0d record words leave the CRC 0x%08h", lost, fail.size(),
                        amb_fuse_image::crc32(readback)));
         verify_case(fail, "CRC-preserving record bits");
+        load_unverified(fail);
       end
       VERIFY_CRC_WORD: begin
         fail[n+1] = 32'h1 << set_bit(image[n+1]);

@@ -230,6 +230,12 @@ class amb_test_count_march extends amb_count_test_base;
     check(!pass, "run 1 with faults passed");
     check(expected[0].overflow && expected[0].io_count[stuck_io0] == 255,
           "run 1: the model does not overflow the row table or saturate the stuck IO of collar 0");
+    // Nothing pops the FIFO in this run, so records are dropped, and they must still be counted
+    begin
+      logic [31:0] dropped;
+      reg_read(REG_FIFO_OVERFLOW, dropped);
+      check(dropped != 0, "run 1: FIFO_OVERFLOW is 0, so no dropped record was counted");
+    end
     foreach (collars[c]) begin
       expect_counts(c, "after March C-");
       expect_fail_count(c, "after March C-");
@@ -317,9 +323,11 @@ class amb_test_count_march extends amb_count_test_base;
       int errors;
       model.run(amb_march_prog::march_cm(), MODE_REPAIRED);
       errors = amb_compare_records("collar 14", model.records, seen[14]);
-      check(errors == 0, $sformatf("collar 14: %0d diagnostic records differ from the model (%0d expected, %0d seen)",
-                                   errors, model.records.size(), seen[14].size()));
-      check(seen[15].size() == 0, $sformatf("collar 15: %0d records without faults", seen[15].size()));
+      check(errors == 0, $sformatf(
+            "collar 14: %0d diagnostic records differ from the model (%0d expected, %0d seen)",
+            errors, model.records.size(), seen[14].size()));
+      check(seen[15].size() == 0, $sformatf("collar 15: %0d records without faults",
+                                            seen[15].size()));
     end
     expect_no_overflow();
     check(saw_full, "run 3: the FIFO was never seen full");
@@ -365,10 +373,10 @@ endclass
 // Every collar of the build runs with faults, in two runs: March C+ with even groups in raw mode
 // and odd groups in repaired mode, then March C- with the modes swapped, over the same faults.
 // Even collars get a stuck IO, a spare one where the collar has spare columns, so their row
-// tables overflow in the raw run. Odd collars get a bad row and scattered cells in 5, 8, 9 or 11 rows, so their
-// tables end short of full, exactly full, or one or three rows over. Collars with spare rows also
-// get a stuck cell in a spare row, which only the raw run sees. Every count word of every collar
-// is compared with the model after each run.
+// tables overflow in the raw run. Odd collars get a bad row and scattered cells in 5, 8, 9 or 11
+// rows, so their tables end short of full, exactly full, or one or three rows over. Collars with
+// spare rows also get a stuck cell in a spare row, which only the raw run sees. Every count word
+// of every collar is compared with the model after each run.
 class amb_test_count_sweep extends amb_count_test_base;
   bit saw_exact_full;
   bit saw_short;

@@ -7,8 +7,8 @@
 // then succeeds and clears FUSE_VERIFY. Finally the failed contents are put back and a core reset
 // loads them: the load ends as the model decodes the array, releases functional ready within
 // its limit and applies nothing. The CRC-preserving failure is also loaded under a valid header,
-// as a programming without read-back would leave it, and that load too must end as the model
-// decodes the array.
+// as a programming without read-back would leave it: the load must apply the repair that the
+// model decodes, which is not the one captured.
 typedef enum {
   VERIFY_RECORD_BIT,  // one bit of one record word
   VERIFY_CRC_ESCAPE,  // bits over record words whose loss leaves the CRC-32 unchanged
@@ -38,10 +38,11 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     return bits[$urandom_range(bits.size() - 1)];
   endfunction
 
-  // Bits set in the records whose loss leaves the CRC-32 over the header and the records as it
-  // was. The CRC is affine, so a set of bit flips keeps it when the XOR of their single-flip
-  // syndromes is 0. Candidates are reduced in random order against a basis of syndromes until
-  // one reduces to 0; its combination is the failure.
+  // Value bits set in the records whose loss leaves the CRC-32 over the header and the records as
+  // it was. Entry indices stay whole, so the records still pass the load's checks. The CRC is
+  // affine, so a set of bit flips keeps it when the XOR of their single-flip syndromes is 0.
+  // Candidates are reduced in random order against a basis of syndromes until one reduces to 0;
+  // its combination is the failure.
   function void crc_escape(output bit [31:0] fail[int unsigned]);
     bit [31:0] words[$];
     bit [31:0] base;
@@ -54,7 +55,7 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     for (int unsigned w = 0; w <= n; w++) words.push_back(image[w]);
     base = amb_fuse_image::crc32(words);
     for (int unsigned w = 1; w <= n; w++)
-      for (int unsigned b = 0; b < 32; b++)
+      for (int unsigned b = 0; b < FUSE_REC_ENTRY; b++)
         if (image[w][b]) begin
           cand_word.push_back(w);
           cand_bit.push_back(b);
@@ -260,8 +261,8 @@ class amb_test_fuse_verify extends amb_repair_test_base;
       check(load_state == FUSE_CORRUPT || load_state == FUSE_BLANK, $sformatf(
             "%s: the model loads a failed header as %s", what, load_state.name()));
     else
-      check(load_state == FUSE_BLANK, $sformatf("%s: the model loads the array without a header as %s",
-                                                what, load_state.name()));
+      check(load_state == FUSE_BLANK, $sformatf(
+            "%s: the model loads the array without a header as %s", what, load_state.name()));
     core_reset_measure(load_state == FUSE_BLANK ? 19 : 4096 + 3);
     expect_fuse(load_state, err, load_state == FUSE_BLANK ? 0 : -1, {what, ", next load"});
     expect_int(INT_FUSE_ERR, load_state == FUSE_CORRUPT, {what, ", next load"});
@@ -272,9 +273,9 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     end
   endtask
 
-  // The array that a programming without read-back would leave: the lost bits under a valid
-  // header. Only the record checks can refuse it, because its CRC still matches. The load ends as
-  // the model decodes the array and releases functional ready within its limit.
+  // The array that a programming without read-back would leave: the lost value bits under a valid
+  // header. Its CRC matches and its records pass their checks, so the load applies a repair other
+  // than the one captured, and releases functional ready within its limit.
   task automatic load_unverified(bit [31:0] fail[int unsigned]);
     string what = "CRC-preserving record bits under a header";
     bit [31:0] fuse[];
@@ -290,9 +291,14 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     end
     state = amb_fuse_image::decode(map, fuse, decoded, err, records);
     info($sformatf("%s: the model loads it as %s, error %0d", what, state.name(), err));
-    check(state != FUSE_BLANK && err != FUSE_ERR_CRC && err != FUSE_ERR_HEADER &&
-          err != FUSE_ERR_COUNT, $sformatf("%s: the model loads it as %s, error %0d", what,
+    check(state == FUSE_APPLIED, $sformatf("%s: the model loads it as %s, error %0d", what,
                                            state.name(), err));
+    begin
+      int unsigned changed = 0;
+      foreach (decoded[c]) if (decoded[c] != states[c]) changed++;
+      check(changed != 0, $sformatf("%s: the model decodes the captured repair", what));
+      info($sformatf("%s: %0d collars load another repair", what, changed));
+    end
     env.fuse_blank();
     env.fuse_burn(words);
     core_reset_measure(4096 + 3);

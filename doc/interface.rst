@@ -1186,7 +1186,10 @@ header is written last, and only when every record and the CRC word have been wr
 back correctly. Programming does not apply the chain. It ends with FUSE_STATE unchanged, or, on an
 error, with the error code in FUSE_STATUS and INT_FUSE_ERR set. A programming cut short by a core
 reset or by a verify error before the header leaves a header of 0, so the next load finds the array
-blank. A header that reads back wrong is reported the same way, and the next load finds it bad
+blank. A programming that stops on an error leaves the programmed bit of FUSE_STATUS as it was. Its
+record count is then the number of records written when it stopped, which can include records
+written after the failing word while its read-back was outstanding, so software takes the failing
+word from FUSE_VERIFY. A header that reads back wrong is reported the same way, and the next load finds it bad
 (corrupt) or blank. Either load releases the functional ports as described above.
 
 Fuse registers and commands

@@ -159,6 +159,7 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     int unsigned records;
     amb_fuse_state_e load_state;
     bit header_failed = fail.exists(0);
+    bit programmed_before;
 
     // First failing word in programming order
     first = 0;
@@ -180,6 +181,8 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     amb_fuse_faults::clear();
     foreach (fail[w]) amb_fuse_faults::set(w, fail[w]);
     fuse_faults_sync(env.vif);
+    reg_read(REG_FUSE_STATUS, value);
+    programmed_before = value[3];
     program_once(what);
 
     // Registers and interrupt
@@ -187,6 +190,9 @@ class amb_test_fuse_verify extends amb_repair_test_base;
     check(value[7:4] == FUSE_ERR_VERIFY && value[1:0] == FUSE_APPLIED && !value[2], $sformatf(
           "%s: FUSE_STATUS 0x%08h, expected error %0d with the state applied and not busy",
           what, value, FUSE_ERR_VERIFY));
+    check(value[3] == programmed_before, $sformatf(
+          "%s: FUSE_STATUS programmed bit %0b after the failed programming, %0b before it", what,
+          value[3], programmed_before));
     reg_expect(REG_FUSE_VERIFY, 32'h8000_0000 | first, '1, VIA_APB,
                $sformatf("FUSE_VERIFY %s", what));
     expect_int(INT_FUSE_ERR, 1'b1, what);

@@ -119,10 +119,13 @@ Test                                   What it checks
 ``reset_domains``                      each reset alone in mid-traffic, core reset during a TAP access, TAP reset mid-access
 ``reset_first_cycle``                  APB and TAP access in the first cycle after each reset, TAP request at core release
 ``tap_poll``                           polling before ready, rejected start, no repeated result
+``tap_pause``                          IR, IDCODE, BYPASS and register access scans through Pause and Exit2 at every position
 ``fifo_drain_mixed``                   FIFO drained by both masters interleaved, no record torn, lost or repeated
+``fifo_full_modes``                    every collar failing, diagnostic and production groups at once: records, drops, counts
+``group_end_states``                   abort with every group running and with one pending, timeout, group over the budget
 ``keyon_func``                         strap high: no functional access until key-on done, data written after it reads back
 ``func_traffic``                       random functional traffic on every collar with runs on some groups
-``openocd_march``                      OpenOCD over remote_bitbang runs March C- and reads the result
+``openocd_march``                      OpenOCD over remote_bitbang runs March C- and reads the result, scans through Pause and Exit2
 ``march_faults``                       March C- raw mode with stuck-at, transition and coupling faults on every collar
 ``march_faults_tap``                   the same read through the TAP
 ``march_clean_cm/cp/cb`` (builds 0-4)  fault-free built-in programs on every build, access counts and no records
@@ -180,21 +183,113 @@ never changes core state, and a core reset makes no TAP access happen twice or u
 Cover points
 ------------
 
-Verilator's covergroups report no coverage at run time, so cover points are written as covergroups
-with plain bins and crosses and read from the coverage data file after the run. The plan:
+Cover points are covergroups in ``dv/coverage/amb_cover.sv``, bound into the design modules and
+compiled only into the coverage build. Verilator's covergroups report no coverage at run time and
+ignore ``binsof``, so every covergroup has plain bins and crosses, takes its values as
+``sample()`` arguments, and is read from the coverage data file after the run. Bins of one
+covergroup add up over every instance of the module it is bound into. ``make coverage`` lists
+every bin with its count and fails when a bin is missed, when a point below has no bins in the
+data, or when the data has a point that is not below.
 
-* Access: every command from each master, accepted and rejected, commands from both masters at
-  offsets of -2 to 2 cycles, every ERR and INT bit set and cleared, and a W1C in the cycle of a set.
-* TAP: every instruction, captures showing each of ready, error, rejected and lost, a start
-  rejected while outstanding, and a TAP or core reset during an outstanding access.
-* Scheduler: every group end state, a group skipped over budget, first fit starting a later group
-  past a wider pending one, a timeout during a stall, and an abort with pending and running groups.
-* Engine: every order by mode by ``col_fast``, every background, every operation kind with each
-  polarity, hammer counts of 0, 1 and more, pauses of 0 and more, and raw and repaired mode.
-* FIFO: full with production drops, full with diagnostic waits, both at once, a POP from both
-  masters, and a POP in the cycle a record arrives.
-* Functional port: a 1R1W read and write of one word in one cycle, a functional request waiting
-  across a test start and end, and read latency 1 and 2 for each port kind.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
+
+   * - Area
+     - Cover points
+     - Bins
+   * - Access
+     - ``amb_command_cg.command_cp``, ``amb_command_cg.master_cp``,
+       ``amb_command_cg.outcome_cp``, ``amb_command_cg.command_cross``
+     - every command but ABORT, by master (APB, TAP) and outcome (accepted, rejected)
+   * -
+     - ``amb_abort_cg.abort_cp``
+     - ABORT from each master (it is never rejected)
+   * -
+     - ``amb_collision_cg.offset_cp``, ``amb_lost_cg.apb_lost_cp``
+     - APB command arrival -2 to 2 cycles from a TAP command's, and the APB command lost to it
+   * -
+     - ``amb_int_bit_cg.int_bit_cp``, ``amb_int_bit_cg.action_cp``,
+       ``amb_int_bit_cg.int_cross``, ``amb_err_bit_cg.err_bit_cp``,
+       ``amb_err_bit_cg.action_cp``, ``amb_err_bit_cg.err_cross``,
+       ``amb_w1c_cg.w1c_set_cp``
+     - every INT_STATUS and ERR_STATUS bit set and cleared, and a W1C in the cycle of a set
+   * -
+     - ``amb_pop_cg.pop_cp``
+     - a FIFO POP from each master
+   * - TAP
+     - ``amb_tap_state_cg.state_cp``, ``amb_tap_instruction_cg.instruction_cp``
+     - every controller state, Pause and Exit2 included, and every instruction at Update-IR
+       (IDCODE, REG_ACCESS, STATUS, BYPASS, an unused code)
+   * -
+     - ``amb_tap_capture_cg.ready_cp``, ``amb_tap_capture_cg.error_cp``,
+       ``amb_tap_capture_cg.rejected_cp``, ``amb_tap_capture_cg.lost_cp``,
+       ``amb_tap_capture_cg.not_ready_cp``
+     - REG_ACCESS captures showing ready, error, rejected, lost and not ready
+   * -
+     - ``amb_tap_outstanding_cg.start_rejected_cp``, ``amb_tap_outstanding_cg.tap_reset_cp``,
+       ``amb_tap_outstanding_cg.core_reset_cp``
+     - a start while an access is outstanding, and a TAP or core reset during one
+   * - Scheduler
+     - ``amb_group_end_cg.end_state_cp``
+     - every group end state (PASS, FAIL, TIMEOUT, SKIPPED, ABORTED)
+   * -
+     - ``amb_sched_cg.first_fit_cp``, ``amb_sched_cg.budget_wait_cp``,
+       ``amb_sched_cg.timeout_cp``, ``amb_sched_cg.stall_hold_cp``, ``amb_sched_cg.abort_cp``
+     - first fit starting a group past a wider pending one, a group within the budget waiting
+       for running ones, a timeout, a timed group's timer held by a diagnostic stall, and an
+       abort with pending and running groups
+   * - Engine
+     - ``amb_order_cg.amode_cp``, ``amb_order_cg.direction_cp``, ``amb_order_cg.order_cp``,
+       ``amb_order_cg.mode_cp``, ``amb_order_cg.order_cross``
+     - every address order by direction (up, down) and mode (raw, repaired), and the either
+       order
+   * -
+     - ``amb_cursor_cg.cursor_cp``
+     - row-fast and column-fast for the binary and complement orders
+   * -
+     - ``amb_background_cg.background_cp``
+     - every background
+   * -
+     - ``amb_operation_cg.kind_cp``, ``amb_operation_cg.polarity_cp``,
+       ``amb_operation_cg.operation_cross``
+     - every operation kind with each polarity (an inverse write by its resolved polarity)
+   * -
+     - ``amb_hammer_cg.hammer_count_cp``, ``amb_pause_cg.pause_cycles_cp``
+     - hammer counts of 0, 1 and more, pauses of 0 and more cycles
+   * - FIFO
+     - ``amb_fifo_cg.production_drop_cp``, ``amb_fifo_cg.diagnostic_wait_cp``,
+       ``amb_fifo_cg.local_drop_cp``, ``amb_fifo_cg.both_cp``, ``amb_fifo_cg.pop_arrive_cp``
+     - full with production drops, full with diagnostic waits, a local queue drop, both modes
+       at once, and a POP in the cycle a record arrives
+   * - Analysis
+     - ``amb_analysis_cg.scheme_cp``, ``amb_analysis_cg.outcome_cp``,
+       ``amb_analysis_cg.analysis_cross``
+     - repairable, not repairable and fault table overflow for each scheme (ESP, RM, WORD)
+   * - Fuses
+     - ``amb_fuse_load_cg.load_cp``
+     - load outcomes: blank, applied, CRC error, bad header, bad count, bad order, bad record,
+       and a core reset in the middle of a load
+   * - Online
+     - ``amb_online_outcome_cg.pass_cp``, ``amb_online_outcome_cg.error_cp``,
+       ``amb_online_outcome_cg.stop_cp``
+     - a pass, an error and a stop drained
+   * -
+     - ``amb_steal_cg.run_cp``, ``amb_steal_cg.waiting_cp``, ``amb_steal_cg.run_waiting_cross``,
+       ``amb_held_cg.write_cp``, ``amb_held_cg.read_cp``
+     - first and second steal cycle, with and without a functional access waiting, and a
+       functional write merged into and a read answered from the held word
+   * - Functional port
+     - ``amb_port_wait_cg.access_cp``, ``amb_port_wait_cg.wait_cp``,
+       ``amb_port_wait_cg.wait_cross``
+     - reads and writes waiting 0, 1 and 2 cycles under online test
+   * -
+     - ``amb_port_read_cg.port_cp``, ``amb_port_read_cg.latency_cp``,
+       ``amb_port_read_cg.read_cross``
+     - read latency 1 and 2 for each port kind (SP, 1R1W)
+   * -
+     - ``amb_port_event_cg.same_word_cp``, ``amb_port_event_cg.across_test_cp``
+     - a 1R1W read and write of one word in one cycle, and a request waiting across a test
 
 Targets and how they are measured
 ---------------------------------

@@ -92,6 +92,22 @@ def summary_totals(path):
     return totals
 
 
+def read_plan(path):
+    """Cover point names (covergroup.coverpoint) in the plan's cover point section."""
+    try:
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+    except OSError as error:
+        return set(), f"cannot read the plan {path}: {error}"
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n-{3,}\n|\Z)", text, re.S | re.M)
+    if not match:
+        return set(), f"{path} has no Cover points section"
+    names = set(re.findall(r"``(amb_\w+_cg\.\w+)``", match.group(1)))
+    if not names:
+        return set(), f"the Cover points section of {path} names no covergroup.coverpoint"
+    return names, ""
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -104,6 +120,8 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missing", type=int, default=0)
     parser.add_argument("--details", required=True)
+    parser.add_argument("--plan", default=os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                                       "..", "..", "doc", "verification.rst"))
     args = parser.parse_args()
 
     failures = []
@@ -153,21 +171,27 @@ def main():
         if not rule["used"]:
             failures.append(f"exclusion at line {rule['line']} matches no point")
 
-    # Cover points
-    groups = defaultdict(lambda: [0, 0])
-    unhit = []
+    # Cover points: bins by covergroup.coverpoint, against the plan's table
+    cover = defaultdict(list)
     for fields, count in points:
         if fields.get("t") != "covergroup":
             continue
-        group = fields.get("page", "").split("/")[-1]
-        groups[group][1] += 1
-        groups[group][0] += count > 0
-        if count == 0:
-            unhit.append(fields.get("h", ""))
+        group, _, rest = fields.get("h", "").partition(".")
+        point, _, name = rest.partition(".")
+        cover[f"{group}.{point}"].append((name, count))
+    plan, plan_failure = read_plan(args.plan)
+    if plan_failure:
+        failures.append(plan_failure)
+    for name in sorted(set(plan) - set(cover)):
+        failures.append(f"cover point {name} of the plan has no bins in the coverage data")
+    for name in sorted(set(cover) - set(plan)):
+        failures.append(f"cover point {name} is not in the plan's cover point table")
 
     with open(args.details, "w", encoding="utf-8") as handle:
         handle.write("\n".join(sorted(details)) + "\n")
-        handle.write("".join(f"unhit bin {name}\n" for name in sorted(unhit)))
+        for name in sorted(cover):
+            for bin_name, count in sorted(cover[name]):
+                handle.write(f"{'hit' if count else 'MISSED'} {count} bin {name}.{bin_name}\n")
 
     # REPORT
     hit = sum(entry["hit"] for entry in per_file.values())
@@ -199,11 +223,20 @@ def main():
     print("lowest: " + ", ".join(
         f"{name.split('/')[-1]} {percent(per_file[name]['hit'], per_file[name]['total']):.1f}%"
         for name in lowest[:10]))
-    bins_hit = sum(entry[0] for entry in groups.values())
-    bins_total = sum(entry[1] for entry in groups.values())
-    print(f"cover points: {bins_hit}/{bins_total} covergroup bins hit ("
-          + ", ".join(f"{group} {entry[0]}/{entry[1]}" for group, entry in sorted(groups.items()))
-          + f"); unhit bins in {args.details}")
+    bins_hit = 0
+    bins_total = 0
+    for name in sorted(cover):
+        bins = sorted(cover[name])
+        hit_here = sum(count > 0 for _, count in bins)
+        bins_hit += hit_here
+        bins_total += len(bins)
+        print(f"cover {name} {hit_here}/{len(bins)}: "
+              + ", ".join(f"{bin_name} {count}" if count else f"{bin_name} MISSED"
+                          for bin_name, count in bins))
+        for bin_name, count in bins:
+            if not count:
+                failures.append(f"cover bin {name}.{bin_name} missed")
+    print(f"cover points: {len(cover)} points, {bins_hit}/{bins_total} bins hit")
     if bins_total == 0:
         failures.append("no covergroup bins in the coverage data")
     if args.missing:

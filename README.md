@@ -85,8 +85,8 @@ Verilator runs) and `make mutants`, and ends with `N passed, N failed`. Tests li
 outside CI, and `make pnr` is not set up.
 
 `make lint` runs Verilator twice per build, with its DFG optimization on and with `-fno-dfg`.
-DFG folds some combinational paths before the loop check, so a false loop that it hides in one
-run still fails the other.
+DFG folds some combinational paths before Verilator looks for loops, so a loop report that one run
+hides still fails the other.
 
 Needed on the machine: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with its
 solvers, OpenOCD, GCC, Python 3 with NumPy. `.ci/run` installs the Debian packages among them, and

@@ -773,8 +773,8 @@ bind amb_apb_regs amb_cover_access u_cover_access (
     .command(command),
     .rejected(command_rejected),
     .apb_collision(apb_collision),
-    .apb_arrive(apb_pending && !penable && pwrite && (paddr[APB_ADDR_W-1:2] == REG_CMD[15:2])),
-    .tap_command(tap_pending && tap_write && (tap_addr[APB_ADDR_W-1:2] == REG_CMD[15:2])),
+    .apb_arrive(u_access.apb_pending && !penable && pwrite && (paddr[APB_ADDR_W-1:2] == REG_CMD[15:2])),
+    .tap_command(u_access.tap_pending && tap_write && (tap_addr[APB_ADDR_W-1:2] == REG_CMD[15:2])),
     .pop_perform(perform && (region == REGION_FIFO_POP))
 );
 
@@ -808,20 +808,20 @@ bind amb_tap_bridge amb_cover_tap_access u_cover_tap_access (
     .core_reset(!tck_core_rst_n)
 );
 
-bind amb_scheduler amb_cover_sched u_cover_sched (
+bind amb_sched_start amb_cover_sched u_cover_sched (
     .clk(clk),
     .rst_n(rst_n),
-    .group_state(gstate_q),
-    .scheduling(phase_q == PHASE_SCHED),
-    .width(width_q),
-    .budget(budget_q),
+    .group_state(group_state),
+    .scheduling(sched_phase),
+    .width(group_width),
+    .budget(budget),
     .budget_free(budget_free_q),
     .choose(choose_now),
     .fit_group(fit_group),
     .timeout(|expire),
     .slot_stalled(slot_busy_q & seq_running & seq_stalled),
     .slot_timeout(slot_timeout_q),
-    .abort_cmd(cmd_abort && (phase_q == PHASE_SCHED))
+    .abort_cmd(cmd_abort && sched_phase)
 );
 
 bind amb_collar_engine amb_cover_engine u_cover_engine (
@@ -859,9 +859,9 @@ bind amb_repair_ctrl amb_cover_fuse u_cover_fuse (
     .rst_n(rst_n),
     .loading(op_q == OP_LOAD),
     .load_end(load_end),
-    .blank(load_blank_q),
-    .applied(load_applied_q),
-    .err(load_err_q)
+    .blank(load_blank),
+    .applied(!load_blank && (load_err == FUSE_ERR_NONE)),
+    .err(load_err)
 );
 
 bind amb_online amb_cover_online_ctrl u_cover_online_ctrl (

@@ -51,6 +51,13 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
+            if text.startswith("bin "):
+                parts = text.split(None, 2)
+                if len(parts) < 3 or len(parts[2]) < 10 or parts[1].count(".") != 2:
+                    bad.append(number)
+                else:
+                    rules.append({"line": number, "bin": parts[1], "reason": parts[2], "used": 0})
+                continue
             parts = text.split(None, 4)
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1]) if len(parts) > 1 else None
             if len(parts) < 5 or not match or len(parts[4]) < 10:
@@ -70,6 +77,8 @@ def read_exclusions(path):
 
 def excluded_by(rules, fields):
     for rule in rules:
+        if "bin" in rule:
+            continue
         if fields.get("f") != rule["file"]:
             continue
         if not rule["first"] <= int(fields.get("l", "0")) <= rule["last"]:
@@ -131,7 +140,7 @@ def main():
     rules, bad_rules = read_exclusions(args.exclusions)
     for number in bad_rules:
         failures.append(f"unparsed exclusion at line {number} of {args.exclusions}"
-                        " (FILE LINES SCOPE ARM REASON)")
+                        " (FILE LINES SCOPE ARM REASON or bin GROUP.POINT.BIN REASON)")
 
     # Cross-check against verilator_coverage's own summary over every file
     mine = defaultdict(lambda: [0, 0])
@@ -167,18 +176,28 @@ def main():
         per_file[name]["total"] += 1
         per_file[name]["hit"] += count > 0
         details.append(f"{'hit' if count else 'MISSED'} {count} {where}")
-    for rule in rules:
-        if not rule["used"]:
-            failures.append(f"exclusion at line {rule['line']} matches no point")
-
-    # Cover points: bins by covergroup.coverpoint, against the plan's table
+    # Cover points: bins by covergroup.coverpoint, against the plan's table. A bin that no
+    # design state can reach is excluded by name with its reason.
+    bin_rules = {rule["bin"]: rule for rule in rules if "bin" in rule}
     cover = defaultdict(list)
     for fields, count in points:
         if fields.get("t") != "covergroup":
             continue
-        group, _, rest = fields.get("h", "").partition(".")
+        full = fields.get("h", "")
+        group, _, rest = full.partition(".")
         point, _, name = rest.partition(".")
+        rule = bin_rules.get(full)
+        if rule:
+            rule["used"] += 1
+            details.append(f"excluded {count} bin {full}")
+            if count > 0:
+                failures.append(f"excluded bin was hit {count} times: {full}"
+                                f" (exclusion line {rule['line']})")
+            continue
         cover[f"{group}.{point}"].append((name, count))
+    for rule in rules:
+        if not rule["used"]:
+            failures.append(f"exclusion at line {rule['line']} matches no point")
     plan, plan_failure = read_plan(args.plan)
     if plan_failure:
         failures.append(plan_failure)

@@ -14,5 +14,8 @@ package amb_tests_pkg;
   `include "count_tests.svh"
 `endif
   `include "fuse_tests.svh"
+`ifdef AMB_MARCH_TESTS
+  `include "cover_tests.svh"
+`endif
 
 endpackage

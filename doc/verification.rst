@@ -156,6 +156,9 @@ Test                                   What it checks
 ``online_fault_detect``                stuck cells found, first failing collar, interrupt, error address
 ``online_rejects``                     commands rejected during the load and while online test runs
 ``online_stop_mid``                    stops at random times with and without traffic
+``cover_commands``                     every command from the TAP taken and rejected, TAP ABORT, APB commands at every offset around a TAP one, W1C during drops
+``cover_orders``                       every order up and down, complement row-fast and column-fast, raw and repaired, every collar
+``cover_analysis``                     scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)
 =====================================  ===================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:

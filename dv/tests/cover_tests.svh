@@ -242,8 +242,8 @@ class amb_test_cover_analysis extends amb_repair_test_base;
       if (s.bira != scheme || s.spare_rows == 0 || s.spare_cols == 0 || deep(c) || int'(c) == skip
           || shape_rows(s) < SCATTERED || s.data_bits < SCATTERED)
         continue;
-      if (best < 0 || s.spare_rows + s.spare_cols <
-          cfg.shape[best].spare_rows + cfg.shape[best].spare_cols)
+      if (best < 0 || int'(s.spare_rows) + int'(s.spare_cols) <
+          int'(cfg.shape[best].spare_rows) + int'(cfg.shape[best].spare_cols))
         best = c;
     end
     return best;

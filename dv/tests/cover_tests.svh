@@ -111,13 +111,15 @@ class amb_test_cover_commands extends amb_test_cmd_same_cycle;
     clear_err_status();
   endtask
 
-  // FIFO_CLEAR from both masters with the APB write stepped through the TAP command's arrival
+  // FIFO_CLEAR from both masters with the APB write stepped through the TAP command's arrival.
+  // The TAP command reaches the core with a jitter of one core cycle, so the sweep runs twice.
   task automatic collisions();
     bit tap_err;
     bit apb_err;
     logic [31:0] value;
     int unsigned apb_rejected = 0;
-    for (int offset = 0; offset < 24; offset++) begin
+    for (int trial_no = 0; trial_no < 48; trial_no++) begin
+      int offset = trial_no % 24;
       trial(CMD_FIFO_CLEAR, CMD_FIFO_CLEAR, offset, tap_err, apb_err);
       check(!tap_err, $sformatf("TAP FIFO_CLEAR rejected at offset %0d", offset));
       reg_read(REG_ERR_STATUS, value);
@@ -127,8 +129,9 @@ class amb_test_cover_commands extends amb_test_cmd_same_cycle;
       if (apb_err) apb_rejected++;
       clear_err_status();
     end
-    check(apb_rejected >= 1 && apb_rejected <= 2, $sformatf(
-          "APB FIFO_CLEAR rejected in %0d of 24 trials, expected one cycle's worth", apb_rejected));
+    check(apb_rejected >= 1 && apb_rejected <= 4, $sformatf(
+          "APB FIFO_CLEAR rejected in %0d of 48 trials, expected one cycle's worth per sweep",
+          apb_rejected));
   endtask
 
   // Production drops on the last group while OVERFLOW is written back to back

@@ -196,7 +196,11 @@ ignore ``binsof``, so every covergroup has plain bins and crosses, takes its val
 ``sample()`` arguments, and is read from the coverage data file after the run. Bins of one
 covergroup add up over every instance of the module it is bound into. ``make coverage`` lists
 every bin with its count and fails when a bin is missed, when a point below has no bins in the
-data, or when the data has a point that is not below.
+data, or when the data has a point that is not below. A bin that no design state can reach is
+excluded by name in ``dv/coverage/exclusions.txt`` with its reason, as the line and branch
+exclusions are. The tests in ``dv/tests/cover_tests.svh`` (list ``cover.list``) exist for bins and
+branches that the other tests leave unhit on the default build, and ``cover.list`` also runs
+``tap_poll`` and ``reset_domains`` on the default build.
 
 .. list-table::
    :header-rows: 1

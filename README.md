@@ -138,7 +138,7 @@ Figures below come from the named make target on an 8-core machine.
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12); online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W) | proved | `make formal` |
 | Mutants (30 drawn over ten units) | 27 killed, 1 proved equivalent by eqy (m23), 2 waived as equivalent by argument (m16, m28) | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage, default build | 87.7% after exclusions | 90% | `make coverage` |
+| Line and branch coverage, default build | 87.7% after exclusions in the last complete run, before the cover tests; no complete run since | 90% | `make coverage` |
 | Setup slack at 450 MHz, slow corner, synthesized netlist | +192 ps (build 0, 515,069 cells) | no negative slack | `make synth BUILD=0` |
 | Hold slack, fast corner, synthesized netlist | -1.3 ps at the failure FIFO's register-file write data, before clock-tree synthesis | no negative slack | `make synth BUILD=0` |
 

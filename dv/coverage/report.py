@@ -51,6 +51,13 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
+            if text.startswith("bin "):
+                parts = text.split(None, 2)
+                if len(parts) < 3 or len(parts[2]) < 10 or parts[1].count(".") != 2:
+                    bad.append(number)
+                else:
+                    rules.append({"line": number, "bin": parts[1], "reason": parts[2], "used": 0})
+                continue
             parts = text.split(None, 4)
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1]) if len(parts) > 1 else None
             if len(parts) < 5 or not match or len(parts[4]) < 10:
@@ -70,6 +77,8 @@ def read_exclusions(path):
 
 def excluded_by(rules, fields):
     for rule in rules:
+        if "bin" in rule:
+            continue
         if fields.get("f") != rule["file"]:
             continue
         if not rule["first"] <= int(fields.get("l", "0")) <= rule["last"]:
@@ -92,6 +101,22 @@ def summary_totals(path):
     return totals
 
 
+def read_plan(path):
+    """Cover point names (covergroup.coverpoint) in the plan's cover point section."""
+    try:
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+    except OSError as error:
+        return set(), f"cannot read the plan {path}: {error}"
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n-{3,}\n|\Z)", text, re.S | re.M)
+    if not match:
+        return set(), f"{path} has no Cover points section"
+    names = set(re.findall(r"``(amb_\w+_cg\.\w+)``", match.group(1)))
+    if not names:
+        return set(), f"the Cover points section of {path} names no covergroup.coverpoint"
+    return names, ""
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -104,6 +129,8 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--missing", type=int, default=0)
     parser.add_argument("--details", required=True)
+    parser.add_argument("--plan", default=os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                                       "..", "..", "doc", "verification.rst"))
     args = parser.parse_args()
 
     failures = []
@@ -113,7 +140,7 @@ def main():
     rules, bad_rules = read_exclusions(args.exclusions)
     for number in bad_rules:
         failures.append(f"unparsed exclusion at line {number} of {args.exclusions}"
-                        " (FILE LINES SCOPE ARM REASON)")
+                        " (FILE LINES SCOPE ARM REASON or bin GROUP.POINT.BIN REASON)")
 
     # Cross-check against verilator_coverage's own summary over every file
     mine = defaultdict(lambda: [0, 0])
@@ -149,25 +176,41 @@ def main():
         per_file[name]["total"] += 1
         per_file[name]["hit"] += count > 0
         details.append(f"{'hit' if count else 'MISSED'} {count} {where}")
-    for rule in rules:
-        if not rule["used"]:
-            failures.append(f"exclusion at line {rule['line']} matches no point")
-
-    # Cover points
-    groups = defaultdict(lambda: [0, 0])
-    unhit = []
+    # Cover points: bins by covergroup.coverpoint, against the plan's table. A bin that no
+    # design state can reach is excluded by name with its reason.
+    bin_rules = {rule["bin"]: rule for rule in rules if "bin" in rule}
+    cover = defaultdict(list)
     for fields, count in points:
         if fields.get("t") != "covergroup":
             continue
-        group = fields.get("page", "").split("/")[-1]
-        groups[group][1] += 1
-        groups[group][0] += count > 0
-        if count == 0:
-            unhit.append(fields.get("h", ""))
+        full = fields.get("h", "")
+        group, _, rest = full.partition(".")
+        point, _, name = rest.partition(".")
+        rule = bin_rules.get(full)
+        if rule:
+            rule["used"] += 1
+            details.append(f"excluded {count} bin {full}")
+            if count > 0:
+                failures.append(f"excluded bin was hit {count} times: {full}"
+                                f" (exclusion line {rule['line']})")
+            continue
+        cover[f"{group}.{point}"].append((name, count))
+    for rule in rules:
+        if not rule["used"]:
+            failures.append(f"exclusion at line {rule['line']} matches no point")
+    plan, plan_failure = read_plan(args.plan)
+    if plan_failure:
+        failures.append(plan_failure)
+    for name in sorted(set(plan) - set(cover)):
+        failures.append(f"cover point {name} of the plan has no bins in the coverage data")
+    for name in sorted(set(cover) - set(plan)):
+        failures.append(f"cover point {name} is not in the plan's cover point table")
 
     with open(args.details, "w", encoding="utf-8") as handle:
         handle.write("\n".join(sorted(details)) + "\n")
-        handle.write("".join(f"unhit bin {name}\n" for name in sorted(unhit)))
+        for name in sorted(cover):
+            for bin_name, count in sorted(cover[name]):
+                handle.write(f"{'hit' if count else 'MISSED'} {count} bin {name}.{bin_name}\n")
 
     # REPORT
     hit = sum(entry["hit"] for entry in per_file.values())
@@ -199,11 +242,20 @@ def main():
     print("lowest: " + ", ".join(
         f"{name.split('/')[-1]} {percent(per_file[name]['hit'], per_file[name]['total']):.1f}%"
         for name in lowest[:10]))
-    bins_hit = sum(entry[0] for entry in groups.values())
-    bins_total = sum(entry[1] for entry in groups.values())
-    print(f"cover points: {bins_hit}/{bins_total} covergroup bins hit ("
-          + ", ".join(f"{group} {entry[0]}/{entry[1]}" for group, entry in sorted(groups.items()))
-          + f"); unhit bins in {args.details}")
+    bins_hit = 0
+    bins_total = 0
+    for name in sorted(cover):
+        bins = sorted(cover[name])
+        hit_here = sum(count > 0 for _, count in bins)
+        bins_hit += hit_here
+        bins_total += len(bins)
+        print(f"cover {name} {hit_here}/{len(bins)}: "
+              + ", ".join(f"{bin_name} {count}" if count else f"{bin_name} MISSED"
+                          for bin_name, count in bins))
+        for bin_name, count in bins:
+            if not count:
+                failures.append(f"cover bin {name}.{bin_name} missed")
+    print(f"cover points: {len(cover)} points, {bins_hit}/{bins_total} bins hit")
     if bins_total == 0:
         failures.append("no covergroup bins in the coverage data")
     if args.missing:

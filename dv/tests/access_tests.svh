@@ -871,12 +871,20 @@ class amb_test_reset_domains extends amb_access_test;
   amb_fail_t expected[$];
   int unsigned popped;
 
-  // Fill the FIFO with one record per word
+  // Fill the FIFO with one record per word of the smallest collar, which runs alone in group 0.
+  // The other collars go to group 1, whose March C- passes on fault-free memories.
   task automatic load_fifo();
     bit pass;
     int unsigned count;
-    fill_words(0, data);
-    expect_read_records(0, 1, data, expected);
+    int unsigned collar = 0;
+    for (int unsigned c = 1; c < cfg.num_collars; c++)
+      if (cfg.shape[c].words < cfg.shape[collar].words) collar = c;
+    check(int'(cfg.shape[collar].words) <= int'(cfg.fifo_depth), $sformatf(
+          "collar %0d has %0d words, more than the FIFO holds", collar, cfg.shape[collar].words));
+    for (int unsigned c = 0; c < cfg.num_collars; c++)
+      if (cfg.num_groups > 1) reg_write_ok(REG_COLLAR_GROUP + 16'(4 * c), c == collar ? 0 : 1);
+    fill_words(collar, data);
+    expect_read_records(collar, 1, data, expected);
     load_read_program(1);
     set_group(0, 1'b1, PROG_USER0);
     run_and_wait(200000, pass);

@@ -372,14 +372,49 @@ module amb_collar_port
       .rd_data_out    (ret_steered)
   );
 
+  // CAM HITS PER SOURCE
+  // Each source address is compared on its own and the source select only picks the result, so
+  // a functional valid that decides the online steal does not wait for the CAM compare of the
+  // address it selects. The CAM's own hits, from the selected address, carry the data.
+  logic cam_hit_rd_test;
+  logic cam_hit_rd_eng;
+  logic cam_hit_rd_func;
+  logic cam_hit_wr_test;
+  logic cam_hit_wr_func;
+  logic rd_cam_sel;
+  logic wr_cam_sel;
+
+  function automatic logic cam_lookup(input logic [CamEntries-1:0] valid,
+                                      input logic [CamEntries-1:0][MAX_WORD_ADDR_W-1:0] entries,
+                                      input logic [MAX_WORD_ADDR_W-1:0] addr);
+    logic hit;
+    hit = 1'b0;
+    for (int j = 0; j < int'(CamEntries); j++) begin
+      if (valid[j] && (entries[j] == addr)) hit = 1'b1;
+    end
+    return hit && (SHAPE.spare_words > 0);
+  endfunction
+
+  assign cam_hit_rd_test = !test_q.raw &&
+      cam_lookup(cam_valid, cam_addr, MAX_WORD_ADDR_W'(test_q.op.tag.addr[RawAddrW-1:0]));
+  assign cam_hit_rd_eng = cam_lookup(cam_valid, cam_addr, MAX_WORD_ADDR_W'(eng_addr));
+  assign cam_hit_rd_func = cam_lookup(cam_valid, cam_addr,
+                                      MAX_WORD_ADDR_W'(func_req.rd_addr[AddrW-1:0]));
+  assign cam_hit_wr_test = cam_hit_rd_test;
+  assign cam_hit_wr_func = cam_lookup(cam_valid, cam_addr,
+                                      MAX_WORD_ADDR_W'(func_req.wr_addr[AddrW-1:0]));
+
+  assign rd_cam_sel = sel_test ? cam_hit_rd_test : (eng_rd_go ? cam_hit_rd_eng : cam_hit_rd_func);
+  assign wr_cam_sel = sel_test ? cam_hit_wr_test : (eng_wr_go ? cam_hit_rd_eng : cam_hit_wr_func);
+
   // MACRO REQUESTS
   // A raw access goes by address to the main or spare-row macro. Any other access is served by
   // the word CAM on a hit and touches neither macro, else goes to the spare-row macro on a row hit.
   // One at or above the depth touches neither macro.
-  assign rd_to_spare = rd_go && (rd_bypass ? rd_spare : (rd_row_hit && !rd_cam_hit));
-  assign wr_to_spare = wr_go && (wr_bypass ? wr_spare : (wr_row_hit && !wr_cam_hit));
-  assign rd_to_main  = rd_go && !rd_spare && (rd_bypass || (!rd_row_hit && !rd_cam_hit));
-  assign wr_to_main  = wr_go && !wr_spare && (wr_bypass || (!wr_row_hit && !wr_cam_hit));
+  assign rd_to_spare = rd_go && (rd_bypass ? rd_spare : (rd_row_hit && !rd_cam_sel));
+  assign wr_to_spare = wr_go && (wr_bypass ? wr_spare : (wr_row_hit && !wr_cam_sel));
+  assign rd_to_main  = rd_go && !rd_spare && (rd_bypass || (!rd_row_hit && !rd_cam_sel));
+  assign wr_to_main  = wr_go && !wr_spare && (wr_bypass || (!wr_row_hit && !wr_cam_sel));
 
   always_comb begin
     mem_req = '0;
@@ -515,6 +550,8 @@ module amb_collar_port
       test_valid |-> (mode == MODE_RAW) || (mode == MODE_REPAIRED));
   assert property (@(posedge clk) disable iff (!rst_n) !(test_valid && test_op.rd && test_op.wr));
   assert property (@(posedge clk) disable iff (!rst_n) wr_cam_hit |-> wr_go);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_go |-> rd_cam_sel == rd_cam_hit);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> wr_cam_sel == wr_cam_hit);
 
   // Functional wait under online test: presented in t, taken by t + 2
   assert property (@(posedge clk) disable iff (!rst_n) rd_want && !func_rd_go && $past(

@@ -156,4 +156,32 @@ sed -n '/^SECTION resets/,/^SECTION end/p' "$work/timing.log" |
   grep -v -e '^SECTION end' -e '^-*$' -e '^Group' -e '^$'
 echo "netlist $results/1_2_yosys.v"
 echo "paths $work/setup_paths.rpt"
+
+# UNIT STATISTICS
+# The flat netlist keeps no hierarchy on its gates, so UNIT_STATS=1 maps the same elaborated
+# design again with the hub, every collar and every link kept as modules, and the flow's own
+# statistics then give cells and area per unit. No logic is optimized across those boundaries, so
+# the total comes out a little above the flat run's.
+if [ "${UNIT_STATS:-0}" = 1 ]; then
+  units="$work/units"
+  unit_stat="$units/reports/asap7/amb_top_b$BUILD/base/synth_stat.txt"
+  mkdir -p "$units"
+  cp "$work/amb_files.txt" "$units/"
+  keep=$(sed -n 's/^module \\\(amb_\(hub\|collar\|link\)\$amb_top\.[^ ]*\)$/\1/p' \
+    "$results/1_1_yosys_canonicalize.rtlil" | sed 's/\$/$$/g' | tr '\n' ' ')
+  if [ -z "$keep" ]; then
+    echo "FAIL unit statistics build $BUILD: no unit modules in the elaborated design"
+    status=1
+  elif ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$DESIGN_CONFIG" WORK_HOME="$units" \
+    BUILD="$BUILD" NUM_CORES="$JOBS" SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000 \
+    SYNTH_KEEP_MODULES="$keep" synth >"$units/flow.log" 2>&1; then
+    echo "FAIL unit statistics build $BUILD (log: $units/flow.log)"
+    status=1
+  elif [ "$(grep -c '^=== amb_[a-z]*\$amb_top\.' "$unit_stat")" -ne "$(wc -w <<<"$keep")" ]; then
+    echo "FAIL unit statistics build $BUILD: units missing from $unit_stat"
+    status=1
+  else
+    echo "units $unit_stat"
+  fi
+fi
 exit "$status"

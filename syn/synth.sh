@@ -167,18 +167,15 @@ if [ "${UNIT_STATS:-0}" = 1 ]; then
   unit_stat="$units/reports/asap7/amb_top_b$BUILD/base/synth_stat.txt"
   mkdir -p "$units"
   cp "$work/amb_files.txt" "$units/"
-  keep=$(sed -n 's/^module \\\(amb_\(hub\|collar\|link\)\$amb_top\.[^ ]*\)$/\1/p' \
-    "$results/1_1_yosys_canonicalize.rtlil" | sed 's/\$/$$/g' | tr '\n' ' ')
-  if [ -z "$keep" ]; then
-    echo "FAIL unit statistics build $BUILD: no unit modules in the elaborated design"
-    status=1
-  elif ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$DESIGN_CONFIG" WORK_HOME="$units" \
-    BUILD="$BUILD" NUM_CORES="$JOBS" SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=1000000000 \
-    SYNTH_KEEP_MODULES="$keep" synth >"$units/flow.log" 2>&1; then
+  echo 'setattr -mod -set keep_hierarchy 1 {amb_hub$amb_top.*} {amb_collar$amb_top.*} {amb_link$amb_top.*}' \
+    >"$units/keep.tcl"
+  expected=$(grep -c '^module \\amb_\(hub\|collar\|link\)\$amb_top\.' "$results/1_1_yosys_canonicalize.rtlil")
+  if ! flow WORK_HOME="$units" SYNTH_CANONICALIZE_TCL="$units/keep.tcl" SYNTH_HIERARCHICAL=1 \
+    SYNTH_MINIMUM_KEEP_SIZE=1000000000 synth >"$units/flow.log" 2>&1; then
     echo "FAIL unit statistics build $BUILD (log: $units/flow.log)"
     status=1
-  elif [ "$(grep -c '^=== amb_[a-z]*\$amb_top\.' "$unit_stat")" -ne "$(wc -w <<<"$keep")" ]; then
-    echo "FAIL unit statistics build $BUILD: units missing from $unit_stat"
+  elif [ "$(grep -c '^=== amb_[a-z]*\$amb_top\.' "$unit_stat")" -ne "$expected" ]; then
+    echo "FAIL unit statistics build $BUILD: $expected units expected in $unit_stat"
     status=1
   else
     echo "units $unit_stat"

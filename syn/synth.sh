@@ -161,7 +161,8 @@ echo "paths $work/setup_paths.rpt"
 # The flat netlist keeps no hierarchy on its gates, so UNIT_STATS=1 maps the same elaborated
 # design again with the hub, every collar and every link kept as modules, and the flow's own
 # statistics then give cells and area per unit. No logic is optimized across those boundaries, so
-# the total comes out a little above the flat run's.
+# the unused bits of ports sized to the widest collar stay and the total comes out above the flat
+# run's.
 if [ "${UNIT_STATS:-0}" = 1 ]; then
   units="$work/units"
   unit_stat="$units/reports/asap7/amb_top_b$BUILD/base/synth_stat.txt"

@@ -156,4 +156,30 @@ sed -n '/^SECTION resets/,/^SECTION end/p' "$work/timing.log" |
   grep -v -e '^SECTION end' -e '^-*$' -e '^Group' -e '^$'
 echo "netlist $results/1_2_yosys.v"
 echo "paths $work/setup_paths.rpt"
+
+# UNIT STATISTICS
+# The flat netlist keeps no hierarchy on its gates, so UNIT_STATS=1 maps the same elaborated
+# design again with the hub, every collar and every link kept as modules, and the flow's own
+# statistics then give cells and area per unit. No logic is optimized across those boundaries, so
+# the unused bits of ports sized to the widest collar stay and the total comes out above the flat
+# run's.
+if [ "${UNIT_STATS:-0}" = 1 ]; then
+  units="$work/units"
+  unit_stat="$units/reports/asap7/amb_top_b$BUILD/base/synth_stat.txt"
+  mkdir -p "$units"
+  cp "$work/amb_files.txt" "$units/"
+  echo 'setattr -mod -set keep_hierarchy 1 {amb_hub$amb_top.*} {amb_collar$amb_top.*} {amb_link$amb_top.*}' \
+    >"$units/keep.tcl"
+  expected=$(grep -c '^module \\amb_\(hub\|collar\|link\)\$amb_top\.' "$results/1_1_yosys_canonicalize.rtlil")
+  if ! flow WORK_HOME="$units" SYNTH_CANONICALIZE_TCL="$units/keep.tcl" SYNTH_HIERARCHICAL=1 \
+    SYNTH_MINIMUM_KEEP_SIZE=1000000000 synth >"$units/flow.log" 2>&1; then
+    echo "FAIL unit statistics build $BUILD (log: $units/flow.log)"
+    status=1
+  elif [ "$(grep -c '^=== amb_[a-z]*\$amb_top\.' "$unit_stat")" -ne "$expected" ]; then
+    echo "FAIL unit statistics build $BUILD: $expected units expected in $unit_stat"
+    status=1
+  else
+    echo "units $unit_stat"
+  fi
+fi
 exit "$status"

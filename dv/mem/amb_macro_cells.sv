@@ -30,6 +30,7 @@ module amb_macro_cells #(
   // The collar and the array come from the instance path in the layout wrapper
   // (g_collar[c] ... u_main or u_spare), because the macro itself takes no parameters.
   amb_fault_array array;
+  bit trace;
   int collar;
   bit spare;
   int unsigned used_words;
@@ -79,6 +80,7 @@ module amb_macro_cells #(
     if (used_words > WORDS || used_bits > BITS)
       $fatal(1, "%s: %0d x %0d does not fit the macro", path, used_words, used_bits);
     array.fill_random();
+    trace = $test$plusargs("MACRO_TRACE");
     cycle = 0;
   end
 
@@ -106,6 +108,9 @@ module amb_macro_cells #(
         array.write(cycle, int'(wr_addr), amb_word_t'(wr_data), amb_word_t'(wr_mask));
       end
     end
+    if (trace && (reading || writing))
+      $display("MACRO-TRACE %0d %m rd %0d %0d %h wr %0d %0d %h %h", cycle, reading, rd_addr,
+               BITS'(value), writing, wr_addr, wr_data, wr_mask);
     read_q <= reading;
     read_data_q <= BITS'(value);
     cycle <= cycle + 1;

@@ -64,9 +64,26 @@ done
 
 status=0
 
+# CELL FUNCTIONS
+# Under Verilator the platform's Verilog cell models update their flops in an order that let a
+# macro model read its write address and data after the clock edge, one operation early. The
+# Verilator run therefore takes the cells as Yosys reads them from the platform's Liberty (typical
+# corner), whose flops update by nonblocking assignment like the RTL. Icarus keeps the Verilog
+# models, which carry X through their primitives.
+liberty_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
+liberty=("$liberty_dir"/asap7sc7p5t_{AO,OA,SIMPLE}_RVT_TT_nldm_211120.lib.gz
+  "$liberty_dir"/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz
+  "$liberty_dir"/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
+cell_functions="$work/cell_functions.v"
+if ! yosys -q -p "read_liberty -ignore_miss_func -ignore_redef ${liberty[*]}; write_verilog -noattr $cell_functions" \
+  >"$work/cell_functions.log" 2>&1; then
+  echo "FAIL gates: cell functions from the Liberty (log: $work/cell_functions.log)"
+  exit 1
+fi
+
 # TOP-LEVEL TEST IN VERILATOR
-# The testbench takes the netlist in place of the RTL, the package only for its own types, and
-# the platform's cell models as they are. The RTL wrapper is left out of the testbench list.
+# The testbench takes the netlist in place of the RTL and the package only for its own types.
+# The RTL wrapper is left out of the testbench list.
 if ! expand_list dv/tb/tb.f | grep -v "^$root/rtl/" >"$work/tb_files.txt"; then
   echo "FAIL gates: dv/tb/tb.f does not expand"
   exit 1
@@ -76,7 +93,7 @@ mkdir -p "$vdir"
 if timeout "$GATE_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-SPECIFYIGN --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
   -GBUILD=5 +incdir+dv/tests +incdir+dv/tb +incdir+dv/model rtl/pkg/amb_pkg.sv "$netlist" \
-  "${cells[@]}" $(cat "$work/tb_files.txt") -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+  "$cell_functions" $(cat "$work/tb_files.txt") -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
   --build-jobs "$JOBS" -Mdir "$vdir/obj" -o tb >"$vdir/build.log" 2>&1; then
   log="$vdir/${GATE_TEST}_s$GATE_SEED.log"
   timeout "$GATE_TIMEOUT" "$vdir/obj/tb" +TEST="$GATE_TEST" +SEED="$GATE_SEED" \

@@ -116,8 +116,16 @@ word repair, read latency 2) a fakeram_512x8. The fakeram macros have no write m
 collars write whole words and ignore byte enables.
 
 `make gates` synthesizes `amb_pnr_top` and runs one top-level test (`march_faults`) on the netlist
-in Verilator with the platform's cell models, and the reset from X in Icarus. Neither target runs
-in CI, and netlists, logs and layouts stay in the build folder.
+in Verilator, with the cell functions that Yosys reads from the platform's Liberty, and the reset
+from X in Icarus with the platform's Verilog cell models. Neither target runs in CI, and netlists,
+logs and layouts stay in the build folder.
+
+| Result | Figure | Measured by |
+|---|---|---|
+| Layout netlist, `amb_pnr_top` | 103,366 cells, 16,261 um2 after synthesis | `make gates` |
+| Reset from X, Icarus | 6,196 checks of 16 control outputs, every one known from the first clock edge; read and write enables of all 8 macros known at 410 edges each | `make gates` |
+| `march_faults` on the netlist, Verilator | not passed, see `dv/known_issues.txt` | `make gates` |
+| Collar 0 unit | 26,844 cells, 4,245 um2 after synthesis; +530 ps setup slack at WC after global routing; detailed routing not finished | `make pnr` |
 
 ## Measured results
 

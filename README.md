@@ -124,7 +124,7 @@ logs and layouts stay in the build folder.
 |---|---|---|
 | Layout netlist, `amb_pnr_top` | 103,366 cells, 16,261 um2 after synthesis | `make gates` |
 | Reset from X, Icarus | 6,196 checks of 16 control outputs, every one known from the first clock edge; read and write enables of all 8 macros known at 410 edges each | `make gates` |
-| `march_faults` on the netlist, Verilator | not passed, see `dv/known_issues.txt` | `make gates` |
+| `march_faults` on the netlist, Verilator | passed, 49 checks, 6,346 cycles (the RTL takes 6,348 on the same seed); 8 min 41 s for both runs with the netlist already built | `make gates` |
 | Collar 0 unit | 26,844 cells, 4,245 um2 after synthesis; +530 ps setup slack at WC after global routing; detailed routing not finished | `make pnr` |
 
 ## Measured results

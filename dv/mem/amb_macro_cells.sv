@@ -109,8 +109,17 @@ module amb_macro_cells #(
       end
     end
     if (trace && (reading || writing))
-      $display("MACRO-TRACE %0d %m rd %0d %0d %h wr %0d %0d %h %h", cycle, reading, rd_addr,
-               BITS'(value), writing, wr_addr, wr_data, wr_mask);
+      $display(
+          "MACRO-TRACE %0d %m rd %0d %0d %h wr %0d %0d %h %h",
+          cycle,
+          reading,
+          rd_addr,
+          BITS'(value),
+          writing,
+          wr_addr,
+          wr_data,
+          wr_mask
+      );
     read_q <= reading;
     read_data_q <= BITS'(value);
     cycle <= cycle + 1;

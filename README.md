@@ -126,6 +126,7 @@ logs and layouts stay in the build folder.
 | Reset from X, Icarus | 6,196 checks of 16 control outputs, every one known from the first clock edge; read and write enables of all 8 macros known at 410 edges each | `make gates` |
 | `march_faults` on the netlist, Verilator | passed, 49 checks, 6,346 cycles (the RTL takes 6,348 on the same seed); 8 min 41 s for both runs with the netlist already built | `make gates` |
 | Collar 0 unit | 26,844 cells, 4,245 um2 after synthesis; +530 ps setup slack at WC after global routing; detailed routing not finished | `make pnr` |
+| Collar 1 unit | 24,570 cells, 3,903 um2 after synthesis; +592 ps setup slack at WC after global routing; detailed routing not finished | `make pnr` |
 
 ## Measured results
 

@@ -129,21 +129,41 @@ Test                                   What it checks
 ``group_end_states``                   abort with every group running and with one pending, timeout, group over the budget
 ``keyon_func``                         strap high: no functional access until key-on done, data written after it reads back
 ``func_traffic``                       random functional traffic on every collar with runs on some groups
+``func_reset``                         core and TAP resets in mid-traffic on the functional ports
+``run_params``                         HAMMER_COUNT 0 and 1, PAUSE_CYCLES 0, an inverse write without a read
 ``openocd_march``                      OpenOCD over remote_bitbang runs March C- and reads the result, scans through Pause and Exit2
 ``march_faults``                       March C- raw mode with stuck-at, transition and coupling faults on every collar
 ``march_faults_tap``                   the same read through the TAP
+``march_faults_af``                    address decoder, decoder-delay and read-recovery faults, misses predicted by the model
+``march_modes`` (builds 0, 3)          every order, row-fast and column-fast, every background, 55/AA pairs, raw mode
+``march_hammer_pause`` (builds 0, 1)   read-disturb cells found only by the longer hammer, retention only after the long pause
+``march_repaired_orders``              complement, Gray, LFSR and walking orders in repaired mode with row, column and word repair
 ``march_clean_cm/cp/cb`` (builds 0-4)  fault-free built-in programs on every build, access counts and no records
 ``march_clean_raw`` (builds 0, 3)      raw mode over spare rows and spare IOs
 ``march_dr04_spare_row`` (build 2)     stuck cell in spare row 2 of the 65,536-word collar
 ``march_dr06_hammer``                  diagnostic mode, FIFO full inside a hammer element
 ``march_dr06_recovery``                diagnostic mode, write-recovery fault, stalls between write and read
 ``march_keyon_throughput``             one access per cycle, turnaround at most 6, key-on length within 2% of the model
+``sched_first_fit`` (builds 0, 3)      first fit under several toggle budgets against the schedule model
+``sched_over_budget`` (builds 1, 3)    a group wider than the whole budget is skipped
+``sched_timeout`` (build 3)            a group timing out while others run, the budget returned at its end
+``sched_timeout_diag`` (build 3)       a timeout that does not count a diagnostic stall
+``sched_abort`` (build 3)              ABORT in a pause and a hammer with groups pending, then a new RUN
+``sched_run_busy`` (build 3)           commands and shadow writes during a run
+``sched_regroup`` (build 3)            collars moved between groups
+``sched_dr11``                         a 64-word collar finishes its elements while a 4,096-word one is in its first
 ``fuse_blank_load``                    blank array: ready within 16 cycles, state blank, no error
 ``fuse_load_applied``                  image with every spare used: load time, active state equals the image, traffic
 ``fuse_corrupt_image``                 every kind of corrupt image: ready released, error code, interrupt, no repair
 ``fuse_reset_mid_load``                core resets at random points of a load, reload applies
 ``fuse_program_roundtrip``             analysis, apply, program, reset, reload, all compared bit by bit
 ``fuse_program_not_blank``             programming over a set word stops with an error and writes no header
+``fuse_verify_record``                 a record bit that does not program: FUSE_ERR_VERIFY, FUSE_VERIFY, no header, load
+``fuse_verify_crc_escape``             a failure over two record words that keeps the CRC of the read-back, loaded under a header
+``fuse_verify_crc_word``               a CRC word bit that does not program
+``fuse_verify_header``                 a header bit that does not program
+``count_march``                        fail counters after March C-, a saturating program and a diagnostic rerun, against the model
+``count_sweep`` (build 3)              fail counters of every collar in raw and repaired runs, row tables short, full and over
 ``repair_apply_retest``                raw March with faults on six collars, results checked, apply, repaired retest
 ``march_dr05_spare_fault``             must-repair row with a faulty spare row 0 (collars 2 and 7)
 ``bira_spare_io_row_fault``            bad row through the spare IO plus a bad data IO
@@ -178,6 +198,7 @@ Bench                    What it checks
 ``tb_amb_online``        transparent test under 90% traffic, every offset of the window, DR-13, stops
 ``tb_amb_online_ctrl``   the hub's online controller
 ``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model
+``amb_model_selftest``   the reference model's SRAM, fuse and fail counter models on hand-worked cases
 =======================  ========================================================================================
 
 Every design review finding has its test named in the design review table.

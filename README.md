@@ -42,7 +42,8 @@ transparent online test.
   polarity.
 - Collar: functional and test muxing, SP and 1R1W, read latency 1 or 2, byte enables, row scramble,
   pipelined compare up to 148 bits, one record per failing read operation (one per hammer), local
-  fail queue.
+  fail queue, and saturating fail counters per IO and per failing row that software reads after a
+  run.
 - Failure FIFO of 64 records, non-destructive head read from either master and explicit POP.
   Production mode drops and counts on overflow; diagnostic mode stalls at an address boundary and
   resumes by rerunning the program at speed with capture suppressed up to the stop point.
@@ -51,8 +52,9 @@ transparent online test.
   coverage check before any repair is claimed.
 - Repair steering in the functional path (word CAM, spare row, per-bit IO shift from registers),
   one serial repair chain through every collar, fuse image with records for used spares only and a
-  CRC-32, programming with blank check, read-back and header last, and power-up load with record
-  checks that releases the functional ports on every outcome.
+  CRC-32, programming with blank check, a bit-for-bit read-back of every word written (the first
+  failing word is reported) and header last, and power-up load with record checks that releases
+  the functional ports on every outcome.
 - Online transparent test: read, inverse write, read and compare, restore per word, in idle or
   stolen cycles, with functional writes to the held word merged in order, per-pass signatures, and
   at most two cycles of functional wait.

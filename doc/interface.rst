@@ -188,6 +188,10 @@ after a core reset alone:
   completes after the core leaves reset, against reset values.
 * Every functional ``rd_ready`` and ``wr_ready`` is low, ``mem_req`` and ``spare_req`` are idle
   (``rd_en`` and ``wr_en`` low), and ``fuse_req_valid`` is low. Reads accepted before the reset and not yet returned never return.
+  The fuse array shares ``rst_n`` with the core, so no response to a fuse read or write accepted
+  before the reset returns after it. The fuse controller counts its outstanding responses from 0
+  after the reset, and an array that still answered a write accepted before it would leave the
+  power-up load waiting.
   Macro contents are not reset. A test cut by the reset leaves its partial pattern in the macro.
 * Every register, the FIFO and its overflow count, the interrupt state, the scheduler, the program
   store and every collar return to their reset values. ``irq``, ``keyon_done`` and ``keyon_pass``
@@ -1181,7 +1185,9 @@ that every segment holds what it held after the capture. On the way it writes on
 valid entry. Before writing any word of the image it reads that word, and a word that is not 0
 stops the programming with FUSE_ERR_NOT_BLANK. Every word written (each record, the CRC word and the
 header) is read back and compared with the word written, bit for bit. The first word that differs
-stops the programming with FUSE_ERR_VERIFY, and FUSE_VERIFY names its fuse word address. The
+stops the programming with FUSE_ERR_VERIFY, and FUSE_VERIFY names its fuse word address. A chain
+with more valid entries than the 1,022 records an image holds stops the programming with error 3
+(bad count) once the entry past the last record is reached, and no header is written. The
 header is written last, and only when every record and the CRC word have been written and read
 back correctly. Programming does not apply the chain. It ends with FUSE_STATE unchanged, or, on an
 error, with the error code in FUSE_STATUS and INT_FUSE_ERR set. A programming cut short by a core

@@ -162,8 +162,8 @@ logs and layouts stay in the build folder.
 | Layout netlist, `amb_pnr_top` | 103,366 cells, 16,261 um2 after synthesis | `make gates` |
 | Reset from X, Icarus | 6,196 checks of 16 control outputs, every one known from the first clock edge; read and write enables of all 8 macros known at 410 edges each | `make gates` |
 | `march_faults` on the netlist, Verilator | passed, 49 checks, 6,346 cycles (the RTL takes 6,348 on the same seed); 8 min 41 s for both runs with the netlist already built | `make gates` |
-| Collar 0 unit | 26,844 cells, 4,245 um2 after synthesis; +530 ps setup slack at WC after global routing; detailed routing not finished | `make pnr` |
-| Collar 1 unit | 24,570 cells, 3,903 um2 after synthesis; +592 ps setup slack at WC after global routing; detailed routing not finished | `make pnr` |
+| Collar 0 unit (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | 26,844 cells, 4,245 um2 after synthesis; +530 ps setup slack at WC after global routing; detailed routing killed for lack of memory, not finished | `make pnr` |
+| Collar 1 unit (1R1W, word repair, fakeregfile_64x64) | 24,570 cells, 3,903 um2 after synthesis; 30,974 nets, every one routed, 0 router DRC violations; setup +621 ps (WC) and +1,085 ps (BC), hold +30 ps (WC) and +22 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 3,026 s | `make pnr` |
 
 ## Measured results
 
@@ -181,14 +181,30 @@ Figures below come from the named make target on an 8-core machine.
 | Repair rate, ESP and RM, per spare configuration | lowest 97.47% (ESP, 3 spare rows and 3 spare IOs); 98.50% and 98.59% at 4 and 4; 0 false claims over 36,000 maps | at least 97%, no false claim | `make test` (`tb_bira_mc`) |
 | Functional wait under online test, 90% traffic, highest rate | 2 cycles worst on every collar; no read wrong, every word as found | at most 2, no corruption | `make test` (`online_intrusion`, `tb_amb_online`) |
 | Power-up repair load, default build, every spare in use | 841 cycles (701-bit chain, 81 records, fuse read latency 4) | at most 4,096 | `make test` (`fuse_load_applied`, `tb_amb_repair`) |
+| Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records); the 4,096-cycle limit is the default build's | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12); online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W) | proved | `make formal` |
 | Mutants (30 drawn over ten units) | 27 killed, 1 proved equivalent by eqy (m23), 2 waived as equivalent by argument (m16, m28) | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage, default build | 87.7% after exclusions in the last complete run, before the cover tests; no complete run since | 90% | `make coverage` |
-| Setup slack at 450 MHz, slow corner, synthesized netlist | +192 ps (build 0, 515,069 cells) | no negative slack | `make synth BUILD=0` |
-| Hold slack, fast corner, synthesized netlist | -1.3 ps at the failure FIFO's register-file write data, before clock-tree synthesis | no negative slack | `make synth BUILD=0` |
+| Setup slack at 450 MHz, slow corner, synthesized netlist | +130.7 ps on `clk`, +3,911 ps on `tck` (build 0, 577,543 cells, 82,106 um2) | no negative slack | `make synth BUILD=0` |
+| Hold slack, fast corner, synthesized netlist | -1.06 ps at the failure FIFO's register-file write data (117 endpoints), ideal clocks and no hold buffering | no negative slack | `make synth BUILD=0` |
 
 The repair-rate table in `doc/verification.rst` gives every configuration, the area and the
 analysis time of each scheme. Synthesis figures are from the netlist before placement, with ideal
-clocks, and build 4 was not synthesized. `dv/known_issues.txt` lists every miss and every check not
-run.
+clocks. The whole of build 4 was not synthesized (see `dv/known_issues.txt`, which lists every miss
+and every check not run).
+
+The flat netlist keeps no hierarchy on its gates, so `UNIT_STATS=1 make synth BUILD=0` maps the
+same sources a second time with the hub, each collar and each link kept as modules. Ports sized for
+the widest collar are not trimmed there, so its total (614,481 cells) is above the flat run's. The
+table below comes from that mapping, on the sources before the word CAM compares were split per
+source, a change of a few compares per word-repair collar.
+
+| Unit | Collars | Cells | Area (um2) |
+|---|---|---|---|
+| Hub, with the four register-file macros of the FIFO | | 79,524 | 11,358 |
+| SP with spare rows and columns (ESP or RM) | 0, 1, 2, 4, 5, 6, 8, 10 | 311,840 | 43,501 |
+| 1R1W with spare rows and columns (ESP) | 3, 7 | 63,724 | 8,889 |
+| Word repair (CAM) | 9, 11, 12, 13, 15 | 110,153 | 15,772 |
+| SP without spares | 14 | 15,480 | 2,199 |
+| Links | all 16 | 33,760 | 5,460 |

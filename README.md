@@ -117,21 +117,24 @@ solvers, OpenOCD, GCC, Python 3 with NumPy. `.ci/run` runs `apt-get update` and 
 packages among them (and ccache) on every run, installs NumPy from PyPI when it is missing, and
 passes with an empty `HOME`.
 
-The two-core CI time has not been measured yet. One run
-(`taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run`, fresh build folder and cold ccache) shared
-its two cores with other jobs on the machine (load average 20 to 32 on 8 cores, with swapping). It
-got about a third of the two cores and was stopped after 100 minutes, inside `make test`, before
-any top-level test had run. Its figures, wall and CPU seconds, are below. Wall times are inflated
-by the sharing, so only the CPU seconds carry over to an idle machine.
+The two-core CI time was measured with
+`taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone, with a cold ccache, while
+other jobs ran on the machine's other six cores. It took 85 min 41 s (9,692 CPU seconds), past the 60 minutes asked of it
+(see `dv/known_issues.txt`). `make test` holds the run: its 123 top-level runs, 11 unit benches
+and six testbench compiles took 6,504 CPU seconds, and `fifo_full_modes` alone ran 1,345 s to its
+cycle watchdog at the end of the stage.
 
-| Stage or task | Make target | Wall (s) | CPU (s) |
+| Stage | Make target | Wall | CPU seconds |
 |---|---|---|---|
-| lint, builds 0 to 4 (beside elab) | `make lint` | 581 | 331 |
-| elab, builds 0 to 4 (beside lint) | `make elab` | 452 | 241 |
-| testbench compiles, builds 0 (with coverage) to 5 | `make test` | 4,027 summed | 2,223 |
-| unit benches bira, access, fifo, online, ram | `make test` | 1,849 summed | 768 |
-| unit benches collar and bira_mc (stopped at the 1,800 s limit) | `make test` | 3,612 summed | 623 |
-| mutants m1 and m3 to m6, two at a time, each on its unit bench | `make mutants` | 115 to 304 each | 37 to 72 each |
+| lint and elab, side by side | `make lint`, `make elab` | 3 min 5 s | 303 |
+| testbench compiles, builds 0 (with coverage) to 5 | `make test` | | 1,217 |
+| unit benches (11) | `make test` | | 2,098 |
+| top-level runs (123) | `make test` | | 3,118 |
+| test, whole stage | `make test` | 55 min 27 s | 6,504 |
+| coverage report on the data of make test | `make coverage REUSE=1` | 11 s | 11 |
+| formal proofs and their Verilator runs | `make formal` | 6 min 5 s | 420 |
+| mutants | `make mutants` | 20 min 54 s | 2,450 |
+| whole run | `.ci/run` | 85 min 41 s | 9,692 |
 
 ## Layout and sign-off
 
@@ -164,6 +167,7 @@ logs and layouts stay in the build folder.
 | `march_faults` on the netlist, Verilator | passed, 49 checks, 6,346 cycles (the RTL takes 6,348 on the same seed); 8 min 41 s for both runs with the netlist already built | `make gates` |
 | Collar 0 unit (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | 26,844 cells, 4,245 um2 after synthesis; +530 ps setup slack at WC after global routing; detailed routing killed for lack of memory, not finished | `make pnr` |
 | Collar 1 unit (1R1W, word repair, fakeregfile_64x64) | 24,570 cells, 3,903 um2 after synthesis; 30,974 nets, every one routed, 0 router DRC violations; setup +621 ps (WC) and +1,085 ps (BC), hold +30 ps (WC) and +22 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 3,026 s | `make pnr` |
+| Collar 2 unit (SP, 512x8, read latency 2, word repair, fakeram_512x8) | 16,365 cells after synthesis; 19,755 nets, every one routed, 0 router DRC violations; setup +674 ps (WC) and +1,139 ps (BC), hold +37.5 ps (WC) and +23.5 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 1,870 s | `make pnr` |
 
 ## Measured results
 
@@ -171,8 +175,8 @@ Figures below come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 89 passed, 0 failed | all pass | `make test` |
-| Whole CI run, 8 jobs | 147 passed, 0 failed in about 33 minutes (lint and elab 140 s, test 520 s, formal 412 s, mutants 927 s; 10,100 CPU seconds) | ten minutes for lint, elab and test | `.ci/run` |
+| Tests (unit benches and top-level lists) | 133 passed, 1 failed (`fifo_full_modes` on build 0, listed in the known issues) | all pass | `make test` |
+| Whole CI run, two cores | 188 passed, 5 failed in 85 min 41 s (9,692 CPU seconds); the failures are `fifo_full_modes`, the coverage check and three access mutants reported as not built, all in the known issues | within 60 minutes on two cores, all pass | `.ci/run` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 4 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 4 | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
@@ -184,8 +188,8 @@ Figures below come from the named make target on an 8-core machine.
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records); the 4,096-cycle limit is the default build's | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12); online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W) | proved | `make formal` |
-| Mutants (30 drawn over ten units) | 27 killed, 1 proved equivalent by eqy (m23), 2 waived as equivalent by argument (m16, m28) | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage, default build | 87.7% after exclusions in the last complete run, before the cover tests; no complete run since | 90% | `make coverage` |
+| Mutants (30 drawn over ten units) | 24 killed, 1 proved equivalent by eqy (m23), 2 waived as equivalent by argument (m16, m28), 3 reported as not built (m1, m3, m31; their logs show the access bench stopping at its first error) | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
+| Line and branch coverage, default build | 96.3% after exclusions; 247 of 250 cover bins hit, so the check fails | 90% and every bin | `make coverage` |
 | Setup slack at 450 MHz, slow corner, synthesized netlist | +130.7 ps on `clk`, +3,911 ps on `tck` (build 0, 577,543 cells, 82,106 um2) | no negative slack | `make synth BUILD=0` |
 | Hold slack, fast corner, synthesized netlist | -1.06 ps at the failure FIFO's register-file write data (117 endpoints), ideal clocks and no hold buffering | no negative slack | `make synth BUILD=0` |
 

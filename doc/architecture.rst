@@ -164,8 +164,11 @@ Repair chain and fuses
 Each collar's ``amb_repair_reg`` holds its chain segment, the active repair state and the steering
 registers. The IO shift of every data bit is computed into registers in the cycles after an apply,
 so the functional path sees only a registered select per bit, never a count. Functional ``ready`` is
-held low for those cycles. The word CAM compares the logical address on the request and holds the
-word in flops, and a hit keeps the access off both macros.
+held low for those cycles. The word CAM holds the repaired words in flops, and a hit keeps the
+access off both macros. It has one lookup per source address (test, online, functional read and
+functional write), each compared with every entry in parallel, and the port's source select only
+picks the hit and the matching entry. The macro enables therefore never wait for a compare behind
+the select.
 
 The hub's ``amb_repair_ctrl`` moves the chain with a valid bit per hop over the collar links, so the
 link stages never need to line up, and it sends capture and apply to every collar with the same

@@ -63,6 +63,13 @@ module amb_collar_port
   localparam int unsigned BeW = shape_be_w(SHAPE);
   localparam bit Dual = (SHAPE.port == PORT_1R1W);
 
+  // Word CAM lookups, one per source address
+  localparam int unsigned LookTest = 0;
+  localparam int unsigned LookOnline = 1;
+  localparam int unsigned LookFuncRd = 2;
+  localparam int unsigned LookFuncWr = 3;
+  localparam int unsigned Lookups = 4;
+
   // Test port register entry
   typedef struct packed {
     logic valid;
@@ -148,9 +155,14 @@ module amb_collar_port
   logic [IoW-1:0] wr_data_out;
   logic [IoW-1:0] wr_mask_out;
 
+  logic [Lookups-1:0][MAX_WORD_ADDR_W-1:0] cam_look_addr;
+  logic [Lookups-1:0] cam_look_hit;
+  logic [Lookups-1:0][CamEntries-1:0] cam_look_entry;
   logic rd_cam_hit;
+  logic [CamEntries-1:0] rd_cam_entry;
   logic [DataW-1:0] rd_cam_data;
   logic wr_cam_hit;
+  logic [CamEntries-1:0] wr_cam_entry;
 
   logic rd_to_spare;
   logic wr_to_spare;
@@ -253,7 +265,7 @@ module amb_collar_port
   assign sel_test = test_q.valid;
 
   // A macro without write mask takes every functional write as a whole word.
-  assign func_be = SHAPE.whole_word ? '1 : func_req.wr_be[BeW-1:0];
+  assign func_be  = SHAPE.whole_word ? '1 : func_req.wr_be[BeW-1:0];
 
   for (genvar i = 0; i < IoW; i++) begin : g_be
     if (i < DataW) begin : g_data
@@ -328,25 +340,6 @@ module amb_collar_port
   );
 
   // REPAIR STEERING
-  amb_word_cam #(
-      .SHAPE(SHAPE)
-  ) u_word_cam (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .entry_valid(cam_valid),
-      .entry_addr (cam_addr),
-      .rd_lookup  (!rd_bypass),
-      .rd_addr    (MAX_WORD_ADDR_W'(rd_log_addr)),
-      .rd_hit     (rd_cam_hit),
-      .rd_data    (rd_cam_data),
-      .wr_lookup  (!wr_bypass),
-      .wr_en      (wr_go),
-      .wr_addr    (MAX_WORD_ADDR_W'(wr_log_addr)),
-      .wr_data    (wr_data_in[DataW-1:0]),
-      .wr_mask    (wr_mask_in[DataW-1:0]),
-      .wr_hit     (wr_cam_hit)
-  );
-
   amb_repair_steer #(
       .SHAPE(SHAPE)
   ) u_repair_steer (
@@ -372,49 +365,69 @@ module amb_collar_port
       .rd_data_out    (ret_steered)
   );
 
-  // CAM HITS PER SOURCE
-  // Each source address is compared on its own and the source select only picks the result, so
-  // a functional valid that decides the online steal does not wait for the CAM compare of the
-  // address it selects. The CAM's own hits, from the selected address, carry the data.
-  logic cam_hit_rd_test;
-  logic cam_hit_rd_eng;
-  logic cam_hit_rd_func;
-  logic cam_hit_wr_test;
-  logic cam_hit_wr_func;
-  logic rd_cam_sel;
-  logic wr_cam_sel;
+  // WORD CAM
+  // Each source address has its own lookup and the source select only picks the result, so a
+  // functional valid that decides the online steal does not wait for the CAM compare of the
+  // address it selects. A test or online access reads and writes one address.
+  assign cam_look_addr[LookTest]   = MAX_WORD_ADDR_W'(test_q.op.tag.addr[RawAddrW-1:0]);
+  assign cam_look_addr[LookOnline] = MAX_WORD_ADDR_W'(eng_addr);
+  assign cam_look_addr[LookFuncRd] = MAX_WORD_ADDR_W'(func_req.rd_addr[AddrW-1:0]);
+  assign cam_look_addr[LookFuncWr] = MAX_WORD_ADDR_W'(func_req.wr_addr[AddrW-1:0]);
 
-  function automatic logic cam_lookup(input logic [CamEntries-1:0] valid,
-                                      input logic [CamEntries-1:0][MAX_WORD_ADDR_W-1:0] entries,
-                                      input logic [MAX_WORD_ADDR_W-1:0] addr);
-    logic hit;
-    hit = 1'b0;
-    for (int j = 0; j < int'(CamEntries); j++) begin
-      if (valid[j] && (entries[j] == addr)) hit = 1'b1;
+  amb_word_cam #(
+      .SHAPE  (SHAPE),
+      .LOOKUPS(Lookups)
+  ) u_word_cam (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .entry_valid(cam_valid),
+      .entry_addr (cam_addr),
+      .look_addr  (cam_look_addr),
+      .look_hit   (cam_look_hit),
+      .look_entry (cam_look_entry),
+      .rd_entry   (rd_cam_entry),
+      .rd_data    (rd_cam_data),
+      .wr_en      (wr_go),
+      .wr_entry   (wr_cam_entry),
+      .wr_data    (wr_data_in[DataW-1:0]),
+      .wr_mask    (wr_mask_in[DataW-1:0])
+  );
+
+  // Late select, in the order of the source mux. Raw test accesses bypass the CAM.
+  always_comb begin
+    if (sel_test) begin
+      rd_cam_hit   = !test_q.raw && cam_look_hit[LookTest];
+      rd_cam_entry = test_q.raw ? '0 : cam_look_entry[LookTest];
+    end else if (eng_rd_go) begin
+      rd_cam_hit   = cam_look_hit[LookOnline];
+      rd_cam_entry = cam_look_entry[LookOnline];
+    end else begin
+      rd_cam_hit   = cam_look_hit[LookFuncRd];
+      rd_cam_entry = cam_look_entry[LookFuncRd];
     end
-    return hit && (SHAPE.spare_words > 0);
-  endfunction
+  end
 
-  assign cam_hit_rd_test = !test_q.raw &&
-      cam_lookup(cam_valid, cam_addr, MAX_WORD_ADDR_W'(test_q.op.tag.addr[RawAddrW-1:0]));
-  assign cam_hit_rd_eng = cam_lookup(cam_valid, cam_addr, MAX_WORD_ADDR_W'(eng_addr));
-  assign cam_hit_rd_func = cam_lookup(cam_valid, cam_addr,
-                                      MAX_WORD_ADDR_W'(func_req.rd_addr[AddrW-1:0]));
-  assign cam_hit_wr_test = cam_hit_rd_test;
-  assign cam_hit_wr_func = cam_lookup(cam_valid, cam_addr,
-                                      MAX_WORD_ADDR_W'(func_req.wr_addr[AddrW-1:0]));
-
-  assign rd_cam_sel = sel_test ? cam_hit_rd_test : (eng_rd_go ? cam_hit_rd_eng : cam_hit_rd_func);
-  assign wr_cam_sel = sel_test ? cam_hit_wr_test : (eng_wr_go ? cam_hit_rd_eng : cam_hit_wr_func);
+  always_comb begin
+    if (sel_test) begin
+      wr_cam_hit   = !test_q.raw && cam_look_hit[LookTest];
+      wr_cam_entry = test_q.raw ? '0 : cam_look_entry[LookTest];
+    end else if (eng_wr_go) begin
+      wr_cam_hit   = cam_look_hit[LookOnline];
+      wr_cam_entry = cam_look_entry[LookOnline];
+    end else begin
+      wr_cam_hit   = cam_look_hit[LookFuncWr];
+      wr_cam_entry = cam_look_entry[LookFuncWr];
+    end
+  end
 
   // MACRO REQUESTS
   // A raw access goes by address to the main or spare-row macro. Any other access is served by
   // the word CAM on a hit and touches neither macro, else goes to the spare-row macro on a row hit.
   // One at or above the depth touches neither macro.
-  assign rd_to_spare = rd_go && (rd_bypass ? rd_spare : (rd_row_hit && !rd_cam_sel));
-  assign wr_to_spare = wr_go && (wr_bypass ? wr_spare : (wr_row_hit && !wr_cam_sel));
-  assign rd_to_main  = rd_go && !rd_spare && (rd_bypass || (!rd_row_hit && !rd_cam_sel));
-  assign wr_to_main  = wr_go && !wr_spare && (wr_bypass || (!wr_row_hit && !wr_cam_sel));
+  assign rd_to_spare = rd_go && (rd_bypass ? rd_spare : (rd_row_hit && !rd_cam_hit));
+  assign wr_to_spare = wr_go && (wr_bypass ? wr_spare : (wr_row_hit && !wr_cam_hit));
+  assign rd_to_main  = rd_go && !rd_spare && (rd_bypass || (!rd_row_hit && !rd_cam_hit));
+  assign wr_to_main  = wr_go && !wr_spare && (wr_bypass || (!wr_row_hit && !wr_cam_hit));
 
   always_comb begin
     mem_req = '0;
@@ -549,9 +562,8 @@ module amb_collar_port
   assert property (@(posedge clk) disable iff (!rst_n)
       test_valid |-> (mode == MODE_RAW) || (mode == MODE_REPAIRED));
   assert property (@(posedge clk) disable iff (!rst_n) !(test_valid && test_op.rd && test_op.wr));
-  assert property (@(posedge clk) disable iff (!rst_n) wr_cam_hit |-> wr_go);
-  assert property (@(posedge clk) disable iff (!rst_n) rd_go |-> rd_cam_sel == rd_cam_hit);
-  assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> wr_cam_sel == wr_cam_hit);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cam_hit == |rd_cam_entry);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cam_hit == |wr_cam_entry);
 
   // Functional wait under online test: presented in t, taken by t + 2
   assert property (@(posedge clk) disable iff (!rst_n) rd_want && !func_rd_go && $past(

@@ -12,7 +12,7 @@ module amb_word_cam
     // Entries, registered outside
     input  logic [Entries-1:0]                      entry_valid,
     input  logic [Entries-1:0][MAX_WORD_ADDR_W-1:0] entry_addr,
-    // LOOKUPS, one per source address
+    // Lookups, one per source address
     input  logic [LOOKUPS-1:0][MAX_WORD_ADDR_W-1:0] look_addr,
     output logic [LOOKUPS-1:0]                      look_hit,
     output logic [LOOKUPS-1:0][        Entries-1:0] look_entry,

@@ -1189,14 +1189,12 @@ stops the programming with FUSE_ERR_VERIFY, and FUSE_VERIFY names its fuse word 
 with more valid entries than the 1,022 records an image holds stops the programming with error 3
 (bad count) once the entry past the last record is reached, and no header is written. The
 header is written last, and only when every record and the CRC word have been written and read
-back correctly. Programming does not apply the chain. It ends with FUSE_STATE unchanged, or, on an
-error, with the error code in FUSE_STATUS and INT_FUSE_ERR set. A programming cut short by a core
-reset or by a verify error before the header leaves a header of 0, so the next load finds the array
-blank. A programming that stops on an error leaves the programmed bit of FUSE_STATUS as it was. Its
-record count is then the number of records written when it stopped, which can include records
-written after the failing word while its read-back was outstanding, so software takes the failing
-word from FUSE_VERIFY. A header that reads back wrong is reported the same way, and the next load finds it bad
-(corrupt) or blank. Either load releases the functional ports as described above.
+back correctly. The header word is checked before the first record is written. Programming does
+not apply the chain and leaves FUSE_STATE as it was. An error sets INT_FUSE_ERR, and FUSE_STATUS
+shows how the programming ended (see `Fuse registers and commands`_). A programming cut short by a
+core reset or by a verify error before the header leaves a header of 0, so the next load finds the
+array blank. A header that reads back wrong is reported like any other word, and the next load
+finds it bad (corrupt) or blank. Either load releases the functional ports as described above.
 
 Fuse registers and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1219,6 +1217,30 @@ programming found a set word, 7 programming verify.
   load or a programming runs. A RUN, KEYON or ONLINE_START is rejected while a load or a
   programming runs. The command path is busy from an accepted REPAIR_APPLY, FUSE_PROGRAM or
   FUSE_LOAD until it ends.
+
+While a programming runs, FUSE_STATUS busy is 1 and its other fields hold their earlier values.
+FUSE_VERIFY is cleared when the programming starts and set when a word reads back wrong. The end of
+the programming sets both registers as in the table below, where ``n`` is the number of valid chain
+entries and record ``k`` is fuse word ``k`` (1 to ``n``). In every row busy is 0 and FUSE_STATE is
+unchanged. The record count is the number of record words written, the failing one included, so
+after a verify error on a record it equals the FUSE_VERIFY address.
+
+=================================  =====  ===============  ===============  ==================
+End of the programming             Error  Programmed [3]   Records [25:16]  FUSE_VERIFY
+=================================  =====  ===============  ===============  ==================
+Every word written and read back   0      1                ``n``            0
+Record ``k`` reads back wrong      7      unchanged        ``k``            valid, ``k``
+CRC word reads back wrong          7      unchanged        ``n``            valid, ``n + 1``
+Header reads back wrong            7      unchanged        ``n``            valid, 0
+Header word found set              6      unchanged        0                0
+Record word ``k`` found set        6      unchanged        ``k - 1``        0
+CRC word found set                 6      unchanged        ``n``            0
+More than 1,022 valid entries      3      unchanged        1,022            0
+=================================  =====  ===============  ===============  ==================
+
+A rejected FUSE_PROGRAM changes neither register. A core reset during a programming returns both
+to 0, and FUSE_STATUS then shows the power-up load, which finds the array blank (error 0, records 0)
+unless the header had already been written.
 
 Online transparent test
 -----------------------

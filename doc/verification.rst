@@ -158,10 +158,11 @@ Test                                   What it checks
 ``fuse_reset_mid_load``                core resets at random points of a load, reload applies
 ``fuse_program_roundtrip``             analysis, apply, program, reset, reload, all compared bit by bit
 ``fuse_program_not_blank``             programming over a set word stops with an error and writes no header
-``fuse_verify_record``                 a record bit that does not program: FUSE_ERR_VERIFY, FUSE_VERIFY, no header, load
-``fuse_verify_crc_escape``             a failure over two record words that keeps the CRC of the read-back, loaded under a header
-``fuse_verify_crc_word``               a CRC word bit that does not program
-``fuse_verify_header``                 a header bit that does not program
+``fuse_verify_record``                 a record bit that does not program, after a blank load: FUSE_STATUS, FUSE_VERIFY
+``fuse_verify_crc_escape``             a CRC-keeping failure over record words, after a programming; loaded under a header
+``fuse_verify_crc_word``               a CRC word bit that does not program, after a blank load: FUSE_STATUS, FUSE_VERIFY
+``fuse_verify_header``                 a magic bit after a programming and a count bit after a blank load: FUSE_STATUS
+``fuse_verify_status``                 FUSE_STATUS after success, set words, a verify error, a rejected command, a reset
 ``count_march``                        fail counters after March C-, a saturating program and a diagnostic rerun, against the model
 ``count_sweep`` (build 3)              fail counters of every collar in raw and repaired runs, row tables short, full and over
 ``repair_apply_retest``                raw March with faults on six collars, results checked, apply, repaired retest

@@ -1473,6 +1473,38 @@ class amb_test_fifo_full_modes extends amb_access_test;
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++) env.func[c].wait_idle();
   endtask
 
+  // Records of the read program in the order the model visits the addresses: row-fast binary
+  // order steps the row first, so a collar with a column mux does not read words 0 to 15 in turn
+  function void expect_visit_records(input int unsigned collar,
+                                     input logic [MAX_DATA_W-1:0] data[$],
+                                     ref amb_fail_t expected[$]);
+    amb_model_pkg::amb_march_prog prog;
+    amb_model_pkg::amb_march_interp model;
+    int unsigned seq[$];
+    string ops;
+    ops = "r0";
+    repeat (READS - 1) ops = {ops, ",r0"};
+    prog = new("reads");
+    prog.add(ORDER_UP, ops);
+    model = new(cfg.shape[collar], collar, null);
+    model.up_sequence(prog.elems[0], MODE_REPAIRED, seq);
+    check(seq.size() == int'(cfg.shape[collar].words), $sformatf(
+          "collar %0d: the model visits %0d words", collar, seq.size()));
+    expected.delete();
+    foreach (seq[i]) begin
+      if (seq[i] >= data.size()) continue;
+      for (int unsigned op = 0; op < READS; op++) begin
+        amb_fail_t rec;
+        rec = '0;
+        rec.collar = COLLAR_ID_W'(collar);
+        rec.op = OP_IDX_W'(op);
+        rec.addr = MAX_RAW_ADDR_W'(seq[i]);
+        rec.fail_bits = MAX_IO_W'(data[seq[i]]);
+        expected.push_back(rec);
+      end
+    end
+  endfunction
+
   // Half of the groups diagnostic, the other half production, all running at once
   task automatic run_mixed(input logic [MAX_GROUPS-1:0] diag, ref logic [MAX_DATA_W-1:0] data[][$]);
     amb_fail_t expected[][$];
@@ -1487,7 +1519,7 @@ class amb_test_fifo_full_modes extends amb_access_test;
     expected = new[cfg.num_collars];
     got = new[cfg.num_collars];
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
-      expect_read_records(c, READS, data[c], expected[c]);
+      expect_visit_records(c, data[c], expected[c]);
     command(CMD_FIFO_CLEAR);
     check(!last_err, "FIFO_CLEAR rejected");
     for (int unsigned g = 0; g < int'(cfg.num_groups); g++)

@@ -32,8 +32,11 @@ module amb_collar
   localparam int unsigned DataW = int'(SHAPE.data_bits);
   localparam int unsigned IoW = shape_io_w(SHAPE);
   localparam int unsigned ShiftW = (SHAPE.spare_cols > 0) ? clog2u(int'(SHAPE.spare_cols) + 1) : 1;
-  // Room for every compared read between the engine and the capture at one read per cycle
-  localparam int unsigned QueueDepth = 10 + int'(SHAPE.read_lat);
+  // A diagnostic address starts only with room for its reads and for every read still owed,
+  // which at one access per cycle is up to ReadsOwed (take to resolve, with the engine's
+  // registered room). The queue takes both, so an at-speed run never stalls on an empty queue.
+  localparam int unsigned ReadsOwed = 7 + int'(SHAPE.read_lat);
+  localparam int unsigned QueueDepth = ReadsOwed + ELEM_OPS;
 
   // Collar register window
   localparam logic [COLLAR_REG_W-1:0] RegState = 8'd0;
@@ -501,6 +504,9 @@ module amb_collar
   assert property (@(posedge clk) disable iff (!rst_n) fail_drop |-> !diag_q);
   assert property (@(posedge clk) disable iff (!rst_n) analyse |=> analysing_q || cmd.start);
   assert property (@(posedge clk) disable iff (!rst_n) repair_applying |-> !func_rsp.rd_ready);
+  // A diagnostic stall is entered only behind a record in the local queue
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(engine_stalled) |-> $past(queue_free, 2) != 8'(QueueDepth));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

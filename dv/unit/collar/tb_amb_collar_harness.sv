@@ -21,7 +21,7 @@ module tb_amb_collar_harness
   localparam int unsigned RawWords = shape_raw_words(SHAPE);
   localparam int unsigned SpareMacroWords = (SpareRows > 0) ? SpareRows * Mux : 1;
   localparam int unsigned Lat = int'(SHAPE.read_lat);
-  localparam int unsigned QueueDepth = 10 + Lat;
+  localparam int unsigned QueueDepth = 7 + Lat + ELEM_OPS;
   localparam logic [5:0] UnusedWords[3] = '{6'd7, 6'd44, 6'd63};
 
   // DUT SIGNALS
@@ -271,6 +271,7 @@ module tb_amb_collar_harness
   // One credit after start, one back per elem_taken, and a restart from element 0 on rerun.
   logic hub_running;
   logic ready_random;
+  logic ready_closed;  // stream held shut until the collar stalls
   int unsigned credit;
   int unsigned next_elem;
   int unsigned reruns;
@@ -307,14 +308,17 @@ module tb_amb_collar_harness
       end
       if (credit > 2) error("more than two elements credited");
     end
-    if (ready_random) fail_ready = (rnd() % 128) == 0;
+    if (ready_random) fail_ready = ((rnd() % 128) == 0) && !ready_closed;
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (fail_valid && fail_ready) records.push_back(fail);
       if (rsp.fail_drop) drops++;
-      if (rsp.stalled) stalled_cycles++;
+      if (rsp.stalled) begin
+        stalled_cycles++;
+        ready_closed = 1'b0;
+      end
       if ((cmd.mode != MODE_FUNC) && (func_rsp.rd_ready || func_rsp.wr_ready)) ready_in_test++;
     end
     cycle++;
@@ -601,6 +605,7 @@ module tb_amb_collar_harness
     func_req = '0;
     fail_ready = 1'b1;
     ready_random = 1'b0;
+    ready_closed = 1'b0;
     hub_running = 1'b0;
     credit = 0;
     next_elem = 0;
@@ -656,7 +661,7 @@ module tb_amb_collar_harness
     check_window(10 * Words, expected.size(), "repaired");
     if (ready_in_test != 0) error("functional ready high in a test mode");
 
-    // Diagnostic run with a slow fail stream: same records, no drop
+    // Diagnostic run with a slow fail stream, shut until the queue backs up: same records, no drop
     faults.delete();
     for (int f = 0; f < 8; f++)
     faults.push_back('{addr: rnd() % Words, bit_index: rnd() % IoW, value: 1'b1});
@@ -665,12 +670,29 @@ module tb_amb_collar_harness
     reruns = 0;
     stalled_cycles = 0;
     ready_random = 1'b1;
+    ready_closed = 1'b1;
     run_march(MODE_RAW, 1'b1);
+    ready_closed = 1'b0;
     check_records("diagnostic");
     check_counts("diagnostic");
     if (drops != 0) error("records dropped in diagnostic mode");
     $display("%s: diagnostic run stalled %0d cycles, %0d reruns", NAME, stalled_cycles, reruns);
     if (stalled_cycles == 0) error("diagnostic run never stalled on the full queue");
+
+    // Diagnostic run of eight reads per address with nothing failing runs at speed
+    faults.delete();
+    place_faults();
+    load_read_program(1);
+    predict(1'b1);
+    reruns = 0;
+    stalled_cycles = 0;
+    run_march(MODE_RAW, 1'b1);
+    check_records("diagnostic at speed");
+    if ((stalled_cycles != 0) || (reruns != 0))
+      error($sformatf("diagnostic run without fails stalled %0d cycles, %0d reruns",
+                      stalled_cycles, reruns));
+    check_window(9 * RawWords, 0, "diagnostic at speed");
+    load_march_cm();
 
     // Fault-free diagnostic run: the queue covers every read in flight, so nothing stalls
     faults.delete();

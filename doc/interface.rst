@@ -949,7 +949,8 @@ Diagnostic mode (GROUP_CFG diagnostic 1) never drops a record and never repeats 
 * A collar starts the operations of an address only when its local queue has a free entry for each
   compared read of that address plus every read still in flight. Otherwise it stops at the address
   boundary, and its window STATE shows stalled. All operations of an address are therefore always
-  performed back to back.
+  performed back to back. The local queue holds every read that can be in flight at one access per
+  cycle plus the reads of one address, so a collar whose queue is empty never stalls.
 * When the FIFO is full, records from diagnostic collars wait, while records from production collars
   of other groups are still taken and dropped.
 * When room returns, the collar reruns its program at speed from element 0 with capture suppressed.

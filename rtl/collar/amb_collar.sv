@@ -505,8 +505,10 @@ module amb_collar
   assert property (@(posedge clk) disable iff (!rst_n) analyse |=> analysing_q || cmd.start);
   assert property (@(posedge clk) disable iff (!rst_n) repair_applying |-> !func_rsp.rd_ready);
   // A diagnostic stall is entered only behind a record in the local queue
+  // verilog_format: off
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(engine_stalled) |-> $past(queue_free, 2) != 8'(QueueDepth));
+  // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -689,8 +689,8 @@ module tb_amb_collar_harness
     run_march(MODE_RAW, 1'b1);
     check_records("diagnostic at speed");
     if ((stalled_cycles != 0) || (reruns != 0))
-      error($sformatf("diagnostic run without fails stalled %0d cycles, %0d reruns",
-                      stalled_cycles, reruns));
+      error($sformatf(
+            "diagnostic run without fails stalled %0d cycles, %0d reruns", stalled_cycles, reruns));
     check_window(9 * RawWords, 0, "diagnostic at speed");
     load_march_cm();
 

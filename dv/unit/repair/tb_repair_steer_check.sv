@@ -68,23 +68,35 @@ module tb_repair_steer_check
       .rd_data_out    (rd_data_out)
   );
 
+  // Word CAM with one lookup for the read address and one for the write address
+  logic [1:0][MAX_WORD_ADDR_W-1:0] cam_look_addr;
+  logic [1:0] cam_look_hit;
+  logic [1:0][CamEntries-1:0] cam_look_entry;
+  logic [CamEntries-1:0] cam_rd_entry, cam_wr_entry;
+
+  assign cam_look_addr = {cam_wr_addr, cam_rd_addr};
+  assign rd_hit = rd_lookup && cam_look_hit[0];
+  assign wr_hit = wr_lookup && wr_en && cam_look_hit[1];
+  assign cam_rd_entry = rd_lookup ? cam_look_entry[0] : '0;
+  assign cam_wr_entry = wr_lookup ? cam_look_entry[1] : '0;
+
   amb_word_cam #(
-      .SHAPE(SHAPE)
+      .SHAPE  (SHAPE),
+      .LOOKUPS(2)
   ) u_cam (
       .clk        (clk),
       .rst_n      (rst_n),
       .entry_valid(cam_valid),
       .entry_addr (cam_addr),
-      .rd_lookup  (rd_lookup),
-      .rd_addr    (cam_rd_addr),
-      .rd_hit     (rd_hit),
+      .look_addr  (cam_look_addr),
+      .look_hit   (cam_look_hit),
+      .look_entry (cam_look_entry),
+      .rd_entry   (cam_rd_entry),
       .rd_data    (cam_rd_data),
-      .wr_lookup  (wr_lookup),
       .wr_en      (wr_en),
-      .wr_addr    (cam_wr_addr),
+      .wr_entry   (cam_wr_entry),
       .wr_data    (cam_wr_data),
-      .wr_mask    (cam_wr_mask),
-      .wr_hit     (wr_hit)
+      .wr_mask    (cam_wr_mask)
   );
 
   function automatic logic [IoW-1:0] rand_io();

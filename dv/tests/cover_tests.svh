@@ -288,6 +288,286 @@ class amb_test_cover_analysis extends amb_repair_test_base;
   endtask
 endclass
 
+// TAP RESET WITH A TAP ACCESS OUTSTANDING AT THE CORE (DR-03)
+// A POP, a write and a collar window read started from the TAP are dropped by trst_n at every
+// offset from 0 to 35 cycles after the start, and by Test-Logic-Reset through TMS from the
+// Update-DR of the start, with and without an APB window read ahead that makes the core take the
+// TAP access later. The APB transfer presented in the first cycle after each reset waits when the
+// core is still taking the dropped access, which shows that the access was outstanding at the core
+// when the reset came, and each reset must find it so at least once.
+class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
+  typedef enum {
+    KIND_POP,
+    KIND_WRITE,
+    KIND_WINDOW
+  } kind_e;
+
+  localparam int unsigned TRST_OFFSETS = 36;
+  localparam int unsigned TRST_LOW = 2;  // core cycles
+  localparam int unsigned DRAIN = 300;  // cycles for the dropped handshake to end
+  localparam int AHEAD_NONE = -1;
+
+  logic [15:0] state_regs[$];
+  int unsigned idle_wait[2];  // read, write: APB wait with no TAP access in progress
+  int unsigned witnessed[2][kind_e];  // trst_n, TMS: trials that found the access in progress
+  int unsigned trial_no = 0;
+
+  function logic [15:0] target(input kind_e kind);
+    case (kind)
+      KIND_POP: return REG_FIFO_POP;
+      KIND_WRITE: return REG_HAMMER_COUNT;
+      default: return collar_reg(cfg.num_collars - 1, 0);
+    endcase
+  endfunction
+
+  // APB transfer set up at the next falling clock edge, and the cycles from there to its end
+  task automatic apb_timed(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output bit err, output int unsigned waited);
+    longint unsigned setup;
+    fork
+      begin
+        @(negedge env.vif.clk);
+        setup = env.vif.cycle;
+      end
+      env.apb.transfer(write, addr, wdata, 4'hF, rdata, err, 0);
+    join
+    waited = int'(env.apb.last_access_cycle - setup);
+  endtask
+
+  // Read of ID or write of WALK_BASE in the first cycle after a reset
+  task automatic apb_first(input bit write, input logic [31:0] walk, input string what,
+                           output int unsigned waited);
+    logic [31:0] rdata;
+    bit err;
+    apb_timed(write, write ? REG_WALK_BASE : REG_ID, walk, rdata, err, waited);
+    check(!err, $sformatf("%s: APB %s in the first cycle after answered PSLVERR", what,
+                          write ? "write" : "read"));
+    if (!write)
+      check(rdata == ID_VALUE, $sformatf(
+            "%s: APB read of ID in the first cycle after returned 0x%08h", what, rdata));
+  endtask
+
+  task automatic snapshot(ref logic [31:0] values[$]);
+    values.delete();
+    foreach (state_regs[k]) begin
+      logic [31:0] value;
+      reg_read(state_regs[k], value);
+      check(!last_err, $sformatf("APB read of 0x%04h answered PSLVERR", state_regs[k]));
+      values.push_back(value);
+    end
+  endtask
+
+  // One access started from the TAP and dropped by a TAP reset. For trst_n, offset is the
+  // number of cycles from the start to the reset; for Test-Logic-Reset it is the cycle of the
+  // APB window read ahead, or AHEAD_NONE.
+  task automatic trial(input bit by_tms, input int offset, input kind_e kind);
+    string what;
+    logic [31:0] state_before[$];
+    logic [31:0] state_after[$];
+    logic [31:0] hammer_new;
+    logic [31:0] walk_new;
+    logic [31:0] pause_new;
+    logic [31:0] rdata;
+    bit err;
+    bit apb_write;
+    bit tap_write;
+    bit in_progress;
+    bit performed = 1'b0;
+    int unsigned waited = 0;
+    int unsigned gone;
+    amb_tap_cap_t prior;
+    amb_tap_cap_t cap;
+
+    trial_no++;
+    if (by_tms)
+      what = $sformatf("Test-Logic-Reset on a TAP %s, APB ahead at %0d", kind.name(), offset);
+    else what = $sformatf("trst_n %0d cycles into a TAP %s", offset, kind.name());
+    hammer_new = 32'h0200 + 32'(trial_no);
+    walk_new = 32'(trial_no % 64);
+    pause_new = 32'h0300 + 32'(trial_no);
+    apb_write = trial_no % 2 == 0;
+    tap_write = trial_no % 3 == 0;
+    snapshot(state_before);
+
+    // Start, then the reset
+    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.access_scan(1'b1, kind != KIND_WINDOW, target(kind), hammer_new, prior, 1'b1);
+    check(!prior.ready && !prior.lost && !prior.rejected, $sformatf(
+          "%s: capture ahead of the start shows 0x%013h", what, prior.raw));
+    if (by_tms) begin
+      bit tlr = 1'b0;
+      fork
+        env.tap.tms_reset();
+        begin
+          @(negedge env.vif.tck);  // the access starts
+          repeat (3) @(posedge env.vif.tck);
+          tlr = 1'b1;
+        end
+        begin
+          @(negedge env.vif.tck);
+          if (offset != AHEAD_NONE) begin
+            repeat (offset) @(negedge env.vif.clk);
+            env.apb.read(collar_reg(0, 0), rdata, err, 0);
+            check(!err && !tlr, $sformatf("%s: APB read ahead ended after the reset", what));
+          end
+          wait (tlr);
+          apb_first(apb_write, walk_new, what, waited);
+        end
+      join
+    end else begin
+      @(negedge env.vif.tck);  // the access starts; Run-Test/Idle next
+      env.vif.tms = 1'b0;
+      repeat (offset) @(negedge env.vif.clk);
+      #100;
+      env.vif.tms = 1'b1;
+      env.vif.trst_n = 1'b0;
+      repeat (TRST_LOW - 1) @(negedge env.vif.clk);
+      fork
+        begin
+          @(negedge env.vif.clk);
+          env.vif.trst_n = 1'b1;
+        end
+        apb_first(apb_write, walk_new, what, waited);
+      join
+      env.tap.note_reset();
+    end
+    in_progress = waited > idle_wait[apb_write];
+    if (in_progress) witnessed[by_tms][kind]++;
+    wait_clk(DRAIN);
+
+    // The first scan after the reset shows the loss and starts the next access
+    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.access_scan(1'b1, tap_write, tap_write ? REG_PAUSE_CYCLES : REG_ID, pause_new, cap);
+    check(cap.lost && !cap.ready && !cap.rejected && !cap.error && cap.data == 0 &&
+          cap.raw[17:4] == 0, $sformatf(
+          "%s: first capture after the reset shows 0x%013h, expected lost alone", what, cap.raw));
+    env.tap.access_poll(cap);
+    check(cap.ready && !cap.error && !cap.lost && !cap.rejected &&
+          cap.data == (tap_write ? 32'h0 : ID_VALUE), $sformatf(
+          "%s: next TAP %s ended with capture 0x%013h", what, tap_write ? "write" : "read",
+          cap.raw));
+
+    // Core state: the dropped access performed at most once, nothing else changed
+    snapshot(state_after);
+    foreach (state_regs[k]) begin
+      logic [31:0] expected_value = state_before[k];
+      case (state_regs[k])
+        REG_WALK_BASE: if (apb_write) expected_value = walk_new;
+        REG_PAUSE_CYCLES: if (tap_write) expected_value = pause_new;
+        default: ;
+      endcase
+      if (state_regs[k] == REG_HAMMER_COUNT && kind == KIND_WRITE) begin
+        check(state_after[k] == hammer_new || state_after[k] == state_before[k], $sformatf(
+              "%s: HAMMER_COUNT 0x%0h from 0x%0h, TAP write of 0x%0h", what, state_after[k],
+              state_before[k], hammer_new));
+        performed = state_after[k] == hammer_new;
+      end else if (state_regs[k] == REG_FIFO_STATUS) begin
+        gone = state_before[k][7:0] - state_after[k][7:0];
+        check(kind == KIND_POP ? gone <= 1 : gone == 0, $sformatf(
+              "%s: FIFO count %0d from %0d", what, state_after[k][7:0], state_before[k][7:0]));
+        if (kind == KIND_POP) performed = gone == 1;
+      end else begin
+        check(state_after[k] == expected_value, $sformatf(
+              "%s: register 0x%04h reads 0x%08h, expected 0x%08h", what, state_regs[k],
+              state_after[k], expected_value));
+      end
+    end
+    popped = expected.size() - state_after[state_regs.size()-1][7:0];
+    check_fifo(what);
+    info($sformatf("%s: APB wait %0d (idle %0d), in progress %0d, performed %0d", what, waited,
+                   idle_wait[apb_write], in_progress, performed));
+  endtask
+
+  virtual task run();
+    logic [31:0] rdata;
+    bit err;
+    kind_e kinds[3] = '{KIND_POP, KIND_WRITE, KIND_WINDOW};
+    int ahead[$] = '{AHEAD_NONE, 0, 2, 4, 6, 8, 10};
+
+    load_fifo();
+    reg_write_ok(REG_INT_ENABLE, 32'h2A);
+    reg_write_ok(REG_HAMMER_COUNT, 32'h0155);
+    reg_write_ok(REG_PAUSE_CYCLES, 32'h1357);
+    reg_write_ok(REG_WALK_BASE, 32'h21);
+    state_regs = '{REG_STATUS, REG_INT_STATUS, REG_INT_ENABLE, REG_ERR_STATUS, REG_TOGGLE_BUDGET,
+                   REG_HAMMER_COUNT, REG_PAUSE_CYCLES, REG_WALK_BASE, REG_GROUP_CFG,
+                   REG_COLLAR_GROUP, REG_FUSE_STATUS, REG_ONLINE_CTRL, REG_FIFO_OVERFLOW,
+                   REG_FIFO_STATUS};
+    apb_timed(1'b0, REG_ID, '0, rdata, err, idle_wait[0]);
+    apb_timed(1'b1, REG_WALK_BASE, 32'h21, rdata, err, idle_wait[1]);
+    check(idle_wait[0] == idle_wait[1], $sformatf(
+          "APB read and write of local registers wait %0d and %0d cycles", idle_wait[0],
+          idle_wait[1]));
+
+    for (int offset = 0; offset < int'(TRST_OFFSETS); offset++)
+      foreach (kinds[k]) trial(1'b0, offset, kinds[k]);
+    foreach (ahead[a]) foreach (kinds[k]) trial(1'b1, ahead[a], kinds[k]);
+
+    foreach (kinds[k])
+      info($sformatf("%s: found in progress after %0d trst_n and %0d Test-Logic-Reset trials",
+                     kinds[k].name(), witnessed[0][kinds[k]], witnessed[1][kinds[k]]));
+    foreach (witnessed[r]) begin
+      int unsigned total = 0;
+      foreach (witnessed[r][k]) total += witnessed[r][k];
+      check(total > 0, $sformatf("no %s trial found the dropped access in progress at the core",
+                                 r ? "Test-Logic-Reset" : "trst_n"));
+    end
+  endtask
+endclass
+
+// TWO TAP RESETS BEFORE THE FIRST CAPTURE
+// The first reset drops a TAP write, the second comes after the dropped handshake has ended. The
+// lost bit reports a drop since the last capture, so the capture after both resets shows it.
+class amb_test_tap_reset_twice extends amb_test_tap_reset_outstanding;
+  task automatic trst_after_start(input int unsigned offset);
+    @(negedge env.vif.tck);  // the access starts; Run-Test/Idle next
+    env.vif.tms = 1'b0;
+    repeat (offset) @(negedge env.vif.clk);
+    #100;
+    env.vif.tms = 1'b1;
+    env.vif.trst_n = 1'b0;
+    repeat (TRST_LOW) @(negedge env.vif.clk);
+    env.vif.trst_n = 1'b1;
+    env.tap.note_reset();
+  endtask
+
+  virtual task run();
+    amb_tap_cap_t prior;
+    amb_tap_cap_t cap;
+    logic [31:0] value;
+    logic [31:0] written;
+    logic [31:0] now;
+    string what;
+    string names[2] = '{"trst_n", "Test-Logic-Reset"};
+    reg_write_ok(REG_HAMMER_COUNT, 32'h0155);
+    for (int first_tms = 0; first_tms < 2; first_tms++) begin
+      for (int second_tms = 0; second_tms < 2; second_tms++) begin
+        what = {names[first_tms], ", then ", names[second_tms]};
+        reg_read(REG_HAMMER_COUNT, value);
+        written = 32'h0400 + 32'(2 * first_tms + second_tms);
+        env.tap.select_ir(IR_REG_ACCESS);
+        env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, written, prior, 1'b1);
+        if (first_tms != 0) env.tap.tms_reset();
+        else trst_after_start(20);
+        wait_clk(DRAIN);
+        if (second_tms != 0) env.tap.tms_reset();
+        else env.tap.trst_pulse();
+        wait_clk(20);
+        first_capture(cap);
+        check(cap.lost && !cap.ready && !cap.rejected && !cap.error, $sformatf(
+              "%s: first capture shows 0x%013h, expected lost from the first reset", what,
+              cap.raw));
+        reg_read(REG_HAMMER_COUNT, now);
+        check(now == value || now == written, $sformatf(
+              "%s: HAMMER_COUNT 0x%0h from 0x%0h, TAP write of 0x%0h", what, now, value, written));
+        reg_expect(REG_ID, ID_VALUE, '1, VIA_TAP, $sformatf("after %s", what));
+        check(!last_cap.lost, $sformatf("%s: the TAP read after the first capture shows lost",
+                                        what));
+      end
+    end
+  endtask
+endclass
+
 function automatic amb_test_base amb_cover_test_create(string name);
   case (name)
     "cover_commands": begin
@@ -300,6 +580,14 @@ function automatic amb_test_base amb_cover_test_create(string name);
     end
     "cover_analysis": begin
       amb_test_cover_analysis t = new();
+      return t;
+    end
+    "tap_reset_outstanding": begin
+      amb_test_tap_reset_outstanding t = new();
+      return t;
+    end
+    "tap_reset_twice": begin
+      amb_test_tap_reset_twice t = new();
       return t;
     end
     default: return null;

@@ -179,6 +179,8 @@ Test                                   What it checks
 ``cover_commands``                     every command from the TAP taken and rejected, TAP ABORT, APB commands at every offset around a TAP one, W1C during drops
 ``cover_orders``                       every order up and down, complement row-fast and column-fast, raw and repaired, every collar
 ``cover_analysis``                     scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)
+``tap_reset_outstanding``              TAP POP, write and window read dropped by trst_n or Test-Logic-Reset at the core, reported lost, done once at most (builds 0, 1)
+``tap_reset_twice`` (build 1)           a dropped access still reported lost after a second TAP reset before the first capture
 =====================================  ===================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:

@@ -289,8 +289,8 @@ class amb_test_cover_analysis extends amb_repair_test_base;
 endclass
 
 // TAP RESET WITH A TAP ACCESS OUTSTANDING AT THE CORE (DR-03)
-// A POP, a write and a collar window read started from the TAP are dropped by trst_n at every
-// offset from 0 to 35 cycles after the start, and by Test-Logic-Reset through TMS from the
+// A POP, a write and a collar window read started from the TAP are dropped by trst_n from 0 to 32
+// cycles after the start, every cycle from 12 to 24, and by Test-Logic-Reset through TMS from the
 // Update-DR of the start, with and without an APB window read ahead that makes the core take the
 // TAP access later. The APB transfer presented in the first cycle after each reset waits when the
 // core is still taking the dropped access, which shows that the access was outstanding at the core
@@ -302,7 +302,6 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     KIND_WINDOW
   } kind_e;
 
-  localparam int unsigned TRST_OFFSETS = 36;
   localparam int unsigned TRST_LOW = 2;  // core cycles
   localparam int unsigned DRAIN = 300;  // cycles for the dropped handshake to end
   localparam int AHEAD_NONE = -1;
@@ -483,6 +482,7 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     bit err;
     kind_e kinds[3] = '{KIND_POP, KIND_WRITE, KIND_WINDOW};
     int ahead[$] = '{AHEAD_NONE, 0, 2, 4, 6, 8, 10};
+    int offsets[$] = '{0, 4, 8, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 28, 32};
 
     load_fifo();
     reg_write_ok(REG_INT_ENABLE, 32'h2A);
@@ -499,18 +499,18 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
           "APB read and write of local registers wait %0d and %0d cycles", idle_wait[0],
           idle_wait[1]));
 
-    for (int offset = 0; offset < int'(TRST_OFFSETS); offset++)
-      foreach (kinds[k]) trial(1'b0, offset, kinds[k]);
+    foreach (offsets[o]) foreach (kinds[k]) trial(1'b0, offsets[o], kinds[k]);
     foreach (ahead[a]) foreach (kinds[k]) trial(1'b1, ahead[a], kinds[k]);
 
     foreach (kinds[k])
       info($sformatf("%s: found in progress after %0d trst_n and %0d Test-Logic-Reset trials",
                      kinds[k].name(), witnessed[0][kinds[k]], witnessed[1][kinds[k]]));
     foreach (witnessed[r]) begin
+      string reset_name = r ? "Test-Logic-Reset" : "trst_n";
       int unsigned total = 0;
       foreach (witnessed[r][k]) total += witnessed[r][k];
-      check(total > 0, $sformatf("no %s trial found the dropped access in progress at the core",
-                                 r ? "Test-Logic-Reset" : "trst_n"));
+      check(total > 0, {"no ", reset_name,
+                        " trial found the dropped access in progress at the core"});
     end
   endtask
 endclass

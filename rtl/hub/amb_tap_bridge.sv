@@ -169,12 +169,13 @@ module amb_tap_bridge
 
   // Drop record
   // An access starts at the falling edge in Update-DR, where 1149.1 updates a data register, so a
-  // TAP reset right after that edge still finds the record. The record clears only once
-  // lost_pending holds the report, because the TAP reset clears lost_pending and not the record.
+  // TAP reset right after that edge still finds the record. The record clears only when a capture
+  // takes the result or the lost report, because a later TAP reset clears lost_pending and the
+  // record has to set it again.
   always_ff @(negedge tck or negedge tck_core_rst_n) begin
     if (!tck_core_rst_n) begin
       issued <= 1'b0;
-    end else if ((access_capture && held) || (dropped && lost_pending)) begin
+    end else if (access_capture && (held || lost_pending)) begin
       issued <= 1'b0;
     end else if (outstanding || start) begin
       issued <= 1'b1;

@@ -1,13 +1,20 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run the test that should catch it.
 set -u -o pipefail
+if [ -n "${MUTANT_TABLE:-}" ]; then
+  MUTANT_TABLE=$(realpath "$MUTANT_TABLE")
+fi
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 # shellcheck source=dv/lib.sh
 . dv/lib.sh
+# shellcheck source=dv/mutants/verdict.sh
+. dv/mutants/verdict.sh
 amb_build_dir
 amb_ccache
-table=dv/mutants/mutants.tsv
+# MUTANT_TABLE replaces the table, for a planted row in a throwaway copy; MUTANTS picks rows by
+# id, for example MUTANTS="1 3 31"
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=dv/mutants/waivers.txt
 benches_list=$root/dv/mutants/benches.txt
 out=$BUILD_DIR/mutants
@@ -22,21 +29,30 @@ mkdir -p "$out/bin"
 # Every Verilator call of a mutant's bench goes through this wrapper. It compiles the C++ at
 # MUTANT_OPT, because each mutant bench is built once and mostly stops early, and it defines
 # AMB_FAIL_FAST, on which the benches stop with $fatal at their first error. Only this runner
-# defines it.
+# defines it. It also turns off Verilator's grouping of its .cpp files into a few large ones, so
+# that each file compiles on its own through ccache: the mutants of one bench run one after the
+# other in the same folder (see GROUPS), their generated files differ only where the mutated line
+# acts, and the others are taken from the cache instead of being compiled again.
 verilator_bin=$(command -v verilator) || {
   echo "FAIL verilator not found"
   echo "0 passed, 1 failed"
   exit 1
 }
-printf '#!/usr/bin/env bash\nexec %q "$@" +define+AMB_FAIL_FAST -MAKEFLAGS OPT_FAST=%s -MAKEFLAGS OPT_SLOW=%s\n' \
+printf '#!/usr/bin/env bash\nexec %q "$@" +define+AMB_FAIL_FAST --output-groups 0 -MAKEFLAGS OPT_FAST=%s -MAKEFLAGS OPT_SLOW=%s\n' \
   "$verilator_bin" "$MUTANT_OPT" "$MUTANT_OPT" >"$out/bin/verilator"
 chmod +x "$out/bin/verilator"
 export PATH="$out/bin:$PATH"
 
+# ONE MUTANT
+# Runs in the folder $copy, which the caller names; what is kept of a run that is not a kill is
+# moved to $out/m<id> at the end.
 run_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local copy="$out/m$id"
-  local start=$SECONDS
+  local copy=$1 id=$2 unit=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local keep="$out/m$id"
+  local start=$SECONDS cpu0
+  rm -rf "$keep" "$out/m$id.log"
+  amb_cpu "$out/cpu.m$id.times"
+  cpu0=$amb_cpu_seconds
   # A unit test that failed unmutated in make test of this build folder kills nothing
   local base_rc="$BUILD_DIR/tests/unit/${test#unit:}.rc"
   if [[ "$test" == unit:* ]] && [ -f "$base_rc" ] && [ "$(cat "$base_rc")" != 0 ]; then
@@ -86,20 +102,20 @@ run_one() {
       rc=0
       if [ -n "$benches" ]; then
         (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 BENCHES="$benches" \
-          timeout "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
+          timeout -k 30 "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
         rc=$?
         [ "$rc" -eq 0 ] && echo "NOTE benches $benches did not kill m$id, running all of $test" >>"$log"
       fi
       if [ -z "$benches" ] || [ "$rc" -eq 0 ]; then
         (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
-          timeout "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >>"$log" 2>&1
+          timeout -k 30 "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >>"$log" 2>&1
         rc=$?
       fi
       ;;
     top:*)
       local spec=${test#top:}
       (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 UNITS=none TEST_BUILDS="${spec%%:*}" \
-        TESTS="^${spec#*:}\$" timeout "$MUTANT_TIMEOUT" bash dv/run_tests.sh) >"$log" 2>&1
+        TESTS="^${spec#*:}\$" timeout -k 30 "$MUTANT_TIMEOUT" bash dv/run_tests.sh) >"$log" 2>&1
       rc=$?
       ;;
     *)
@@ -108,34 +124,45 @@ run_one() {
       ;;
   esac
   local took=$((SECONDS - start))
-  amb_cpu "$copy/cpu.times"
-  echo "m$id $test $took $rc $amb_cpu_seconds" >>"$out/times.txt"
-  # A Verilator or C++ error in any build log means the mutant does not build.
-  if grep -lsqE '^%Error|: error: ' $(find "$copy/build" -name build.log 2>/dev/null) /dev/null ||
-    { grep -qE '%Error|error: |Error-' "$log" && ! grep -qE '^(PASS|FAIL|KNOWN)|TEST (PASSED|FAILED)' "$log"; }; then
-    echo "NOBUILD m$id $unit $file:$at"
-    return 1
-  fi
-  if [ "$rc" -eq 124 ]; then
-    echo "TIMEOUT m$id $unit $file:$at (wall clock after ${MUTANT_TIMEOUT}s, no kill)"
-    return 1
-  fi
-  if [ "$rc" -ne 0 ]; then
-    echo "KILLED m$id $unit $file:$at by $test in ${took}s: $(grep -m1 -E 'ERROR|FAIL|%Error|%Fatal' "$log")"
-    cp "$log" "$out/m$id.log"
-    rm -rf "$copy"
-    return 0
-  fi
+  amb_cpu "$out/cpu.m$id.times"
+  rm -f "$out/cpu.m$id.times"
+  echo "m$id $test $took $rc $((amb_cpu_seconds - cpu0))" >>"$out/times.txt"
+  mutant_classify "$copy/build" "$rc"
+  case "$mutant_verdict" in
+    NOBUILD)
+      keep_copy "$copy" "$keep"
+      echo "NOBUILD m$id $unit $file:$at: $mutant_evidence (kept in $keep)"
+      return 1
+      ;;
+    TIMEOUT)
+      keep_copy "$copy" "$keep"
+      echo "TIMEOUT m$id $unit $file:$at (wall clock after ${MUTANT_TIMEOUT}s, no kill; kept in $keep)"
+      return 1
+      ;;
+    NOVERDICT)
+      keep_copy "$copy" "$keep"
+      echo "NOVERDICT m$id $unit $file:$at under $test: $mutant_evidence (kept in $keep)"
+      return 1
+      ;;
+    KILLED)
+      echo "KILLED m$id $unit $file:$at by $test in ${took}s: $mutant_evidence"
+      cp "$log" "$out/m$id.log"
+      rm -rf "$copy"
+      return 0
+      ;;
+  esac
   # A survivor with an equivalence proof in dv/mutants/eqy is proved against the unmutated tree
   local proof="$root/dv/mutants/eqy/m$id.eqy"
   if [ -f "$proof" ]; then
     sed -e "s|@GOLD@|$root|g" -e "s|@GATE@|$copy|g" "$proof" >"$copy/m$id.eqy"
     if (cd "$copy" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -f "m$id.eqy") >"$copy/eqy.log" 2>&1 &&
       grep -q "DONE (PASS" "$copy/eqy.log"; then
+      keep_copy "$copy" "$keep"
       echo "EQUIVALENT m$id $unit $file:$at ($old -> $new): proved by eqy, dv/mutants/eqy/m$id.eqy"
       return 0
     fi
-    echo "SURVIVED m$id $unit $file:$at ($old -> $new) under $test, eqy proof failed (log: $copy/eqy.log)"
+    keep_copy "$copy" "$keep"
+    echo "SURVIVED m$id $unit $file:$at ($old -> $new) under $test, eqy proof failed (log: $keep/eqy.log)"
     return 1
   fi
   if [ -f "$waivers" ] && grep -qE "^m$id[[:space:]]" "$waivers"; then
@@ -143,11 +170,32 @@ run_one() {
     rm -rf "$copy"
     return 0
   fi
-  echo "SURVIVED m$id $unit $file:$at ($old -> $new) under $test"
+  keep_copy "$copy" "$keep"
+  echo "SURVIVED m$id $unit $file:$at ($old -> $new) under $test (kept in $keep)"
   return 1
 }
-export -f run_one amb_cpu
-export root out waivers benches_list MUTANT_TIMEOUT BUILD_DIR
+keep_copy() {
+  rm -rf "$2"
+  mv "$1" "$2"
+}
+# GROUPS
+# The rows of one test run one after the other in one worker, in the folder $out/run/<test>, so
+# that their generated C++ has the same paths and ccache serves what a mutant leaves unchanged.
+# Groups run side by side, JOBS at a time.
+run_group() {
+  local copy="" id unit file line old new test
+  while IFS=$'\t' read -r id unit file line old new test; do
+    [ -n "$id" ] || continue
+    if [ -z "$copy" ]; then
+      copy=$id
+      continue
+    fi
+    run_one "$copy" "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+  done <<<"$1"
+  rm -rf "$copy"
+}
+export -f run_one run_group keep_copy amb_cpu mutant_classify
+export root out waivers benches_list MUTANT_TIMEOUT BUILD_DIR MUTANT_KILL_RE MUTANT_BUILD_ERROR_RE
 
 if [ ! -f "$table" ]; then
   echo "mutant table $table missing"
@@ -166,16 +214,38 @@ weight() {
   esac
   echo "${seconds:-0}"
 }
+# The classification of the runs is checked first, on recorded logs
+if ! bash "$root/dv/mutants/verdict_test.sh" >"$out/verdict_test.log" 2>&1; then
+  grep '^FAIL' "$out/verdict_test.log"
+  echo "FAIL mutant verdict self-test, see $out/verdict_test.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 rm -f "$out/times.txt"
-results=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
+rows=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test; do
   [ -n "$id" ] || continue
   if [ -n "${MUTANTS:-}" ] && ! [[ " $MUTANTS " == *" $id "* ]]; then continue; fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(weight "$test")" "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | sort -t$'\t' -k1,1nr -k2,2n | while IFS=$'\t' read -r _ id unit file line old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
-echo "$results" | sort -V -k2,2
-passed=$(echo "$results" | grep -cE '^(KILLED|WAIVED|EQUIVALENT)')
-failed=$(echo "$results" | grep -cE '^(SURVIVED|GONE|NOBUILD|TIMEOUT|NOTEST|NOBASE)')
+done)
+selected=$(echo "$rows" | grep -c .)
+# One record per test: its folder, then its rows by id; the heaviest test starts first
+results=$(echo "$rows" | awk -F'\t' -v OFS='\t' 'NF { w[$8] += $1 } END { for (t in w) print w[t], t }' |
+  sort -t$'\t' -k1,1nr -k2,2 | while IFS=$'\t' read -r _ test; do
+    printf '%s\n' "$out/run/${test//[^A-Za-z0-9_]/_}"
+    echo "$rows" | awk -F'\t' -v t="$test" -v OFS='\t' '$8 == t { print $2, $3, $4, $5, $6, $7, $8 }' |
+      sort -t$'\t' -k1,1n
+    printf '\0'
+  done | xargs -0 -n 1 -P "$jobs" bash -c 'run_group "$1"' _)
+echo "$results" | grep . | sort -V -k2,2
+# Every selected row counts: one that printed no verdict fails
+passed=$(echo "$results" | grep -cE '^(KILLED|WAIVED|EQUIVALENT) ')
+if [ "$(echo "$results" | grep -c .)" -ne "$selected" ]; then
+  echo "FAIL $selected rows selected, $(echo "$results" | grep -c .) verdicts printed"
+fi
+failed=$((selected - passed))
+if [ "$selected" -eq 0 ]; then
+  echo "FAIL no mutant row selected from $table"
+  failed=1
+fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

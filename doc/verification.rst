@@ -392,6 +392,24 @@ read-back), and one replacement each was drawn for their units and kinds. A surv
 ``dv/mutants/eqy`` that the runner reruns, or a written waiver in ``dv/mutants/waivers.txt``, at
 most two.
 
+The runner classes each run from the logs that the benches leave in the copy
+(``dv/mutants/verdict.sh``), not from what the bench script prints. A Verilator or C++ error in a
+build log, or a run in which no simulation started, is NOBUILD. A run stopped by the wall-clock
+limit is TIMEOUT, never a kill. A failed test is KILLED only when a simulation log holds the
+bench's own failure report: an ERROR or FAIL line from a check or from the cycle watchdog, a failed
+assertion or a ``$fatal``. A failed test without one (a crash, a missing tool) is NOVERDICT, and
+it fails the stage like a survivor. ``dv/mutants/verdict_test.sh`` checks these rules on recorded
+logs before every run. Each mutant builds only its row's test, at ``-O0``, with ``AMB_FAIL_FAST``
+defined so that the bench stops at its first failed check. The rows of one test run one after the
+other in one folder, and the generated C++ is compiled file by file through ccache, so a mutant
+compiles again only the files that its line changes; tests run two at a time with ``JOBS=2``.
+That saves most where the mutated line leaves Verilator's declarations as they were (access,
+engine, online); a line that adds or reorders a variable changes the class header that every file
+includes, and the whole bench compiles again (bira, and m14 of the engine). ``make mutants`` with
+``JOBS=2`` and a cold ccache, on an 8-core machine that other jobs kept loaded, gave 30 passed and
+0 failed in 1,579 s and 2,302 CPU seconds, where the runner before these changes took 2,053 s and
+2,554 CPU seconds for the same 30 rows on the same machine (27 passed, 3 failed).
+
 Formal
 ------
 

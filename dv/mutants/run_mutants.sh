@@ -51,8 +51,6 @@ run_one() {
   local keep="$out/m$id"
   local start=$SECONDS cpu0
   rm -rf "$keep" "$out/m$id.log"
-  amb_cpu "$out/cpu.m$id.times"
-  cpu0=$amb_cpu_seconds
   # A unit test that failed unmutated in make test of this build folder kills nothing
   local base_rc="$BUILD_DIR/tests/unit/${test#unit:}.rc"
   if [[ "$test" == unit:* ]] && [ -f "$base_rc" ] && [ "$(cat "$base_rc")" != 0 ]; then
@@ -91,6 +89,8 @@ run_one() {
   # A mutant listed in benches.txt first builds only the benches named there, and the whole test
   # runs when they do not kill it.
   local log="$copy/test.log" rc
+  amb_cpu "$copy/cpu.times"
+  cpu0=$amb_cpu_seconds
   case "$test" in
     unit:*)
       if [ ! -f "$copy/dv/unit/${test#unit:}/run.sh" ]; then
@@ -124,8 +124,7 @@ run_one() {
       ;;
   esac
   local took=$((SECONDS - start))
-  amb_cpu "$out/cpu.m$id.times"
-  rm -f "$out/cpu.m$id.times"
+  amb_cpu "$copy/cpu.times"
   echo "m$id $test $took $rc $((amb_cpu_seconds - cpu0))" >>"$out/times.txt"
   mutant_classify "$copy/build" "$rc"
   case "$mutant_verdict" in
@@ -205,14 +204,15 @@ fi
 
 # ORDER
 # Longest first, so the last runs are short: a unit bench weighs what it took in the make test of
-# this build folder, when one ran, and a top-level test weighs as the longest unit bench.
+# this build folder, when one ran (else 1), and a top-level test weighs as the longest unit bench;
+# a test weighs the sum of its rows.
 weight() {
   local test=$1 seconds=""
   case "$test" in
     unit:*) seconds=$(cat "$BUILD_DIR/tests/unit/${test#unit:}.seconds" 2>/dev/null) ;;
     top:*) seconds=$(cat "$BUILD_DIR"/tests/unit/*.seconds 2>/dev/null | sort -n | tail -n 1) ;;
   esac
-  echo "${seconds:-0}"
+  echo "${seconds:-1}"
 }
 # The classification of the runs is checked first, on recorded logs
 if ! bash "$root/dv/mutants/verdict_test.sh" >"$out/verdict_test.log" 2>&1; then

@@ -101,7 +101,11 @@ the unit bench that the row names, at `-O0` and with `AMB_FAIL_FAST` defined, so
 with `$fatal` at its first error. Only the mutant runner defines it. `dv/mutants/benches.txt` cuts
 a unit test to the benches that compile the mutated file, and the whole test runs when they do
 not kill the mutant. A mutant whose unit test failed unmutated in `make test` of the same build
-folder is reported NOBASE and fails the stage.
+folder is reported NOBASE and fails the stage. A mutant counts as killed only when a simulation
+log holds the bench's own failure report (a failed check, its cycle watchdog, an assertion); a
+build error, a wall-clock time-out or a failure without such a report is not a kill. The mutants
+of one test run one after the other in one folder, and Verilator's C++ files compile one by one
+through ccache, so each mutant after the first compiles again only the files its line changes.
 
 `make lint` runs Verilator twice per build, with its DFG optimization on and with `-fno-dfg`.
 DFG folds some combinational paths before Verilator looks for loops, so a loop report that one run
@@ -188,7 +192,7 @@ Figures below come from the named make target on an 8-core machine.
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records); the 4,096-cycle limit is the default build's | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12); online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W) | proved | `make formal` |
-| Mutants (30 drawn over ten units) | 24 killed, 1 proved equivalent by eqy (m23), 2 waived as equivalent by argument (m16, m28), 3 reported as not built (m1, m3, m31; their logs show the access bench stopping at its first error) | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
+| Mutants (30 drawn over ten units) | 27 killed, 1 proved equivalent by eqy (m23), 2 waived as equivalent by argument (m16, m28); 30 passed, 0 failed | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage, default build | 96.3% after exclusions; 247 of 250 cover bins hit, so the check fails | 90% and every bin | `make coverage` |
 | Setup slack at 450 MHz, slow corner, synthesized netlist | +130.7 ps on `clk`, +3,911 ps on `tck` (build 0, 577,543 cells, 82,106 um2) | no negative slack | `make synth BUILD=0` |
 | Hold slack, fast corner, synthesized netlist | -1.06 ps at the failure FIFO's register-file write data (117 endpoints), ideal clocks and no hold buffering | no negative slack | `make synth BUILD=0` |

@@ -404,12 +404,15 @@ logs before every run. Each mutant builds only its row's test, at ``-O0``, with 
 defined so that the bench stops at its first failed check. The rows of one test run one after the
 other in one folder, and the generated C++ is compiled file by file through ccache, so a mutant
 compiles again only the files that its line changes; tests run two at a time with ``JOBS=2``.
-That saves most where the mutated line leaves Verilator's declarations as they were (access,
-engine, online); a line that adds or reorders a variable changes the class header that every file
-includes, and the whole bench compiles again (bira, and m14 of the engine). ``make mutants`` with
+That saves most where the mutated line leaves Verilator's declarations as they were (the access
+mutants took 80 CPU seconds instead of 137, the engine's 756 instead of 928). A line that adds or
+reorders a variable changes the class header that every file includes, so the whole bench compiles
+again, file by file, which costs more than the grouped build (the bira mutants took 565 instead of
+472), and the scheduler bench spends most of its time in simulation. ``make mutants`` with
 ``JOBS=2`` and a cold ccache, on an 8-core machine that other jobs kept loaded, gave 30 passed and
-0 failed in 1,579 s and 2,302 CPU seconds, where the runner before these changes took 2,053 s and
-2,554 CPU seconds for the same 30 rows on the same machine (27 passed, 3 failed).
+0 failed in 1,487 s and 2,466 CPU seconds (an earlier run of the same rows: 1,579 s and 2,302),
+where the runner before these changes took 2,053 s and 2,554 CPU seconds on the same machine for
+the same 30 rows (27 passed, 3 failed).
 
 Formal
 ------

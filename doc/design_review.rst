@@ -46,7 +46,8 @@ unit testbench under ``dv/unit``, and the formal proofs by their task in ``dv/fo
      - high
      - Four-phase request and acknowledge. The core acts only on a request rise seen after its own
        reset. A TAP reset drops the request and reports it lost.
-     - ``reset_domains``, ``reset_first_cycle``, ``tb_access`` unit bench
+     - ``reset_domains``, ``reset_first_cycle``, ``tap_reset_outstanding``, ``tap_reset_twice``,
+       ``tb_access`` unit bench
    * - DR-04
      - A 65,536-word collar with spare rows has 65,568 raw words. A 16-bit generator wrapped onto the
        main rows and never tested the spare rows.

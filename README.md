@@ -169,7 +169,7 @@ logs and layouts stay in the build folder.
 | Layout netlist, `amb_pnr_top` | 103,366 cells, 16,261 um2 after synthesis | `make gates` |
 | Reset from X, Icarus | 6,196 checks of 16 control outputs, every one known from the first clock edge; read and write enables of all 8 macros known at 410 edges each | `make gates` |
 | `march_faults` on the netlist, Verilator | passed, 49 checks, 6,346 cycles (the RTL takes 6,348 on the same seed); 8 min 41 s for both runs with the netlist already built | `make gates` |
-| Collar 0 unit (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | 26,844 cells, 4,245 um2 after synthesis; +530 ps setup slack at WC after global routing; detailed routing killed for lack of memory, not finished | `make pnr` |
+| Collar 0 unit (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | 26,970 cells, 4,244 um2 after synthesis; 32,134 nets, every one routed, 0 router DRC violations; setup +638.5 ps (WC) and +1,036 ps (BC), hold +49.6 ps (WC) and +19.6 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 5,518 s | `make pnr` |
 | Collar 1 unit (1R1W, word repair, fakeregfile_64x64) | 24,570 cells, 3,903 um2 after synthesis; 30,974 nets, every one routed, 0 router DRC violations; setup +621 ps (WC) and +1,085 ps (BC), hold +30 ps (WC) and +22 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 3,026 s | `make pnr` |
 | Collar 2 unit (SP, 512x8, read latency 2, word repair, fakeram_512x8) | 16,365 cells after synthesis; 19,755 nets, every one routed, 0 router DRC violations; setup +674 ps (WC) and +1,139 ps (BC), hold +37.5 ps (WC) and +23.5 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 1,870 s | `make pnr` |
 

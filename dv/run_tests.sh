@@ -14,11 +14,14 @@ UNIT_TIMEOUT=${UNIT_TIMEOUT:-1800}
 
 # Optional: TESTS (a regular expression on test names) and TEST_BUILDS (build numbers) run a
 # subset, UNITS names the unit benches to run ("all" by default, "none" for none), RTL_F names
-# another RTL file list, and CXX_OPT / CXX_OPT_WIDE set the C++ optimisation of the per-cycle
-# code of the builds up to 16 collars and of the 64-collar build.
+# another RTL file list, and CXX_OPT, CXX_OPT_SHORT and CXX_OPT_WIDE set the C++ optimisation of
+# the per-cycle code of builds 0 and 2, of the builds in SHORT_BUILDS and of the 64-collar build.
+# The tests of builds 1, 3 and 5 run in seconds, so their compile is what counts.
 RTL_F=${RTL_F:-rtl/amb.f}
 CXX_OPT=${CXX_OPT:--O1}
+CXX_OPT_SHORT=${CXX_OPT_SHORT:--O0}
 CXX_OPT_WIDE=${CXX_OPT_WIDE:--O0}
+SHORT_BUILDS=${SHORT_BUILDS-1 3 5}
 
 # COVERAGE_BUILDS are compiled with line, branch and cover point coverage and the bound cover
 # modules, and each of their runs writes its own data file, which make coverage merges. Build 0
@@ -42,9 +45,7 @@ if [ ${#tests[@]} -eq 0 ] && [ ${#unit_names[@]} -eq 0 ]; then
   exit 1
 fi
 
-# The 64-collar build compiles first, then the 16-collar one, because they take longest.
-builds=$(printf '%s\n' "${tests[@]}" | awk 'NF {print $1}' | sort -un |
-  awk '{print ($1 == 4 ? 0 : $1 == 0 ? 1 : 2), $1}' | sort -n -k1,1 -k2,2 | awk '{print $2}')
+builds=$(printf '%s\n' "${tests[@]}" | awk 'NF {print $1}' | sort -un)
 
 # SOURCES
 sources=(-F "$RTL_F" -F dv/tb/tb.f)
@@ -64,6 +65,7 @@ build_one() {
   local b=$1
   local dir="$out/b$b"
   local opt=$CXX_OPT
+  [[ " $SHORT_BUILDS " == *" $b "* ]] && opt=$CXX_OPT_SHORT
   [ "$b" = 4 ] && opt=$CXX_OPT_WIDE
   local extra=()
   is_coverage_build "$b" && extra=("${coverage_sources[@]}")
@@ -179,6 +181,49 @@ run_openocd() {
   fi
 }
 
+# ORDER
+# Every queue runs longest first, so that the pool ends on short tasks rather than on one long
+# one. The CPU seconds of the last run in this build folder give the order where it has them.
+# Otherwise the estimates below do, which come from a two-core make test: a build by its compile,
+# a unit bench by its whole run, a test by the mean of its build, and LONG_TESTS ahead of all.
+LONG_TESTS=${LONG_TESTS-fifo_full_modes count_march march_faults_tap}
+declare -A last_cpu=()
+if [ -f "$out/times.txt" ]; then
+  while read -r kind f1 f2 f3 f4 f5; do
+    case "$kind" in
+      build | unit) last_cpu["$kind $f1"]=$f3 ;;
+      test) last_cpu["test $f1 $f2 $f3"]=$f5 ;;
+    esac
+  done <"$out/times.txt"
+fi
+declare -A estimate=(
+  ["build 0"]=430 ["build 4"]=320 ["build 2"]=100 ["build 3"]=90 ["build 5"]=55 ["build 1"]=45
+  ["unit repair"]=285 ["unit access"]=235 ["unit sched"]=215 ["unit bira_mc"]=200
+  ["unit bira"]=185 ["unit collar"]=170 ["unit online"]=110 ["unit engine"]=100 ["unit fifo"]=100
+  ["unit ram"]=60 ["unit model"]=45
+  ["test 4"]=50 ["test 2"]=22 ["test 0"]=16 ["test 3"]=2 ["test 1"]=1 ["test 5"]=1
+)
+cost() {
+  local key=$1 kind b name
+  if [ -n "${last_cpu[$key]:-}" ]; then
+    echo "${last_cpu[$key]}"
+    return
+  fi
+  read -r kind b name _ <<<"$key"
+  if [ "$kind" = test ] && [[ " $LONG_TESTS " == *" $name "* ]]; then
+    echo 100000
+  elif [ "$kind" = test ]; then
+    echo "${estimate[test $b]:-10}"
+  else
+    echo "${estimate[$key]:-100}"
+  fi
+}
+longest_first() {
+  local item
+  for item in "$@"; do printf '%s\t%s\n' "$(cost "$item")" "$item"; done |
+    sort -s -t "$(printf '\t')" -k1,1nr | cut -f2
+}
+
 # SCHEDULE
 rm -f "$out/times.txt" "$out"/unit/*.rc
 for t in "${tests[@]}"; do
@@ -186,10 +231,17 @@ for t in "${tests[@]}"; do
   rm -f "$out/run/${name}_b${b}_s${seed}".{result,dat}
 done
 for b in $builds; do rm -f "$out/b$b/build.rc"; done
+# Builds go ahead of the unit benches, because every test waits for its build.
 long=()
-for b in $builds; do long+=("build $b"); done
-for name in "${unit_names[@]}"; do long+=("unit $name"); done
-waiting=("${tests[@]}")
+queue=()
+for b in $builds; do queue+=("build $b"); done
+mapfile -t long < <(longest_first "${queue[@]}")
+queue=()
+for name in "${unit_names[@]}"; do queue+=("unit $name"); done
+mapfile -t -O "${#long[@]}" long < <(longest_first "${queue[@]}")
+queue=()
+for t in "${tests[@]}"; do queue+=("test $t"); done
+mapfile -t waiting < <(longest_first "${queue[@]}" | sed 's/^test //')
 
 while :; do
   while [ "$(jobs -rp | wc -l)" -lt "$JOBS" ]; do

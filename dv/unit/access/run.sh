@@ -7,13 +7,14 @@ out="${BUILD_DIR:-$root/build}/unit_access"
 builds="${BUILDS:-0 1 4}"
 seeds="${SEEDS:-$(seq -s " " 1 32)}"
 status=0
+# At -O1 the C++ compile took most of the bench's time, so it is unoptimised.
 for build in $builds; do
   dir="$out/build$build"
   mkdir -p "$dir"
   verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     -GBUILD="$build" --top-module tb_access -Mdir "$dir" -o tb_access \
-    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
     "$root/rtl/pkg/amb_pkg.sv" -F "$root/rtl/hub/access.f" "$here/tb_access.sv" > "$dir/build.log" 2>&1 \
     || {
       echo "FAIL tb_access build $build: compile, see $dir/build.log"

@@ -614,9 +614,9 @@ module amb_engine_harness
   end
 
   // RUN ONE PROGRAM
-  task automatic run_program(string label, amb_elem_t prog[$], bit raw, bit diag_mode, int hammer,
-                             int pause, int capacity, int pops_every, int abort_after = -1,
-                             int cut_after = -1, bit reset_before = 1'b0);
+  task automatic run_program_body(string label, amb_elem_t prog[$], bit raw, bit diag_mode,
+                                  int hammer, int pause, int capacity, int pops_every,
+                                  int abort_after, int cut_after, bit reset_before);
     longint started;
     longint limit;
     int errors_before;
@@ -734,6 +734,50 @@ module amb_engine_harness
     $display("[%s] %-28s %s: %s, %0d 55/AA steps, %0d cycles", NAME, label,
              (errors == errors_before) ? "pass" : "FAIL", summary, pair_checks, cycle - started);
   endtask
+
+  // RUN REQUESTS
+  // Each call of a task is inlined, and the run body at some 35 calls per harness took most of
+  // the bench's C++ compile. The calls now hand their arguments to one process, which runs the
+  // body in the same time step.
+  bit run_request = 1'b0;
+  string run_label;
+  amb_elem_t run_prog[$];
+  bit run_raw;
+  bit run_diag;
+  int run_hammer;
+  int run_pause;
+  int run_capacity;
+  int run_pops_every;
+  int run_abort_after;
+  int run_cut_after;
+  bit run_reset_before;
+
+  task automatic run_program(string label, amb_elem_t prog[$], bit raw, bit diag_mode, int hammer,
+                             int pause, int capacity, int pops_every, int abort_after = -1,
+                             int cut_after = -1, bit reset_before = 1'b0);
+    run_label = label;
+    run_prog = prog;
+    run_raw = raw;
+    run_diag = diag_mode;
+    run_hammer = hammer;
+    run_pause = pause;
+    run_capacity = capacity;
+    run_pops_every = pops_every;
+    run_abort_after = abort_after;
+    run_cut_after = cut_after;
+    run_reset_before = reset_before;
+    run_request = 1'b1;
+    wait (!run_request);
+  endtask
+
+  initial begin
+    forever begin
+      wait (run_request);
+      run_program_body(run_label, run_prog, run_raw, run_diag, run_hammer, run_pause, run_capacity,
+                       run_pops_every, run_abort_after, run_cut_after, run_reset_before);
+      run_request = 1'b0;
+    end
+  end
 
   // PROGRAMS
   function automatic void march_cm(ref amb_elem_t prog[$], input amb_bg_e bg, input bit col_fast);

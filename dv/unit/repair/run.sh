@@ -17,13 +17,14 @@ sources=(
   "$root/dv/mem/amb_fuse_model.sv" "$here/tb_repair_steer_check.sv" "$here/tb_amb_repair.sv"
 )
 
-# The testbench is not held to the RTL lint rules, so its warnings stay in the build log.
+# The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The C++
+# compile takes nearly all of the bench's time, so it is unoptimised.
 for build in $builds; do
   dir=$out/build$build
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module tb_amb_repair \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -GBUILD="$build" -Mdir "$dir/obj" -o tb "${sources[@]}" >"$dir/build.log" 2>&1; then
     echo "FAIL tb_amb_repair build $build: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1

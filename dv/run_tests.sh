@@ -15,13 +15,14 @@ UNIT_TIMEOUT=${UNIT_TIMEOUT:-1800}
 # Optional: TESTS (a regular expression on test names) and TEST_BUILDS (build numbers) run a
 # subset, UNITS names the unit benches to run ("all" by default, "none" for none), RTL_F names
 # another RTL file list, and CXX_OPT, CXX_OPT_SHORT and CXX_OPT_WIDE set the C++ optimisation of
-# the per-cycle code of builds 0 and 2, of the builds in SHORT_BUILDS and of the 64-collar build.
-# The tests of builds 1, 3 and 5 run in seconds, so their compile is what counts.
+# the per-cycle code of builds 0 to 3, of the builds in SHORT_BUILDS and of the 64-collar build.
+# Build 5 runs one short test, so its compile is what counts. At -O0 the tests of builds 1 and 3
+# took longer than their compile saved.
 RTL_F=${RTL_F:-rtl/amb.f}
 CXX_OPT=${CXX_OPT:--O1}
 CXX_OPT_SHORT=${CXX_OPT_SHORT:--O0}
 CXX_OPT_WIDE=${CXX_OPT_WIDE:--O0}
-SHORT_BUILDS=${SHORT_BUILDS-1 3 5}
+SHORT_BUILDS=${SHORT_BUILDS-5}
 
 # COVERAGE_BUILDS are compiled with line, branch and cover point coverage and the bound cover
 # modules, and each of their runs writes its own data file, which make coverage merges. Build 0
@@ -186,7 +187,7 @@ run_openocd() {
 # one. The CPU seconds of the last run in this build folder give the order where it has them.
 # Otherwise the estimates below do, which come from a two-core make test: a build by its compile,
 # a unit bench by its whole run, a test by the mean of its build, and LONG_TESTS ahead of all.
-LONG_TESTS=${LONG_TESTS-fifo_full_modes count_march march_faults_tap}
+LONG_TESTS=${LONG_TESTS-count_march march_faults_tap fifo_drain_mixed}
 declare -A last_cpu=()
 if [ -f "$out/times.txt" ]; then
   while read -r kind f1 f2 f3 f4 f5; do
@@ -197,11 +198,11 @@ if [ -f "$out/times.txt" ]; then
   done <"$out/times.txt"
 fi
 declare -A estimate=(
-  ["build 0"]=430 ["build 4"]=320 ["build 2"]=100 ["build 3"]=90 ["build 5"]=55 ["build 1"]=45
+  ["build 0"]=430 ["build 4"]=320 ["build 3"]=170 ["build 2"]=100 ["build 1"]=90 ["build 5"]=85
   ["unit repair"]=285 ["unit access"]=235 ["unit sched"]=215 ["unit bira_mc"]=200
   ["unit bira"]=185 ["unit collar"]=170 ["unit online"]=110 ["unit engine"]=100 ["unit fifo"]=100
   ["unit ram"]=60 ["unit model"]=45
-  ["test 4"]=50 ["test 2"]=22 ["test 0"]=16 ["test 3"]=2 ["test 1"]=1 ["test 5"]=1
+  ["test 4"]=50 ["test 2"]=22 ["test 0"]=16 ["test 3"]=2 ["test 1"]=1 ["test 5"]=2
 )
 cost() {
   local key=$1 kind b name

@@ -93,8 +93,12 @@ listed in `dv/known_issues.txt` run and report but do not fail it. `make synth`,
 `make test` builds the testbench once per build and runs every test of that build on that binary.
 Build 0 is compiled with line, branch and cover point coverage, and each of its runs writes its own
 data file. In CI, `make coverage REUSE=1` merges those files and adds only the report. Alone,
-`make coverage` compiles and runs build 0 itself. The C++ of the builds up to 16 collars is compiled
-at `-O1` and that of the 64-collar build at `-O0` (`CXX_OPT`, `CXX_OPT_WIDE`).
+`make coverage` compiles and runs build 0 itself. The C++ of builds 0 to 3 is compiled at `-O1`.
+Build 5, which runs one short test, and the 64-collar build are compiled at `-O0` (`CXX_OPT`,
+`CXX_OPT_SHORT` for `SHORT_BUILDS`, `CXX_OPT_WIDE`). The unit benches are compiled
+at `-O0` too, except the engine bench (`-O1`) and the Monte Carlo bench (Verilator's default),
+whose simulations repay the longer compile, and the RAM bench, which keeps the default. The job pool starts the builds, then the unit
+benches, then the tests, each longest first, so that it does not end on one long task.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and builds only
 the unit bench that the row names, at `-O0` and with `AMB_FAIL_FAST` defined, so the bench stops
@@ -135,6 +139,22 @@ cycle watchdog at the end of the stage.
 | formal proofs and their Verilator runs | `make formal` | 6 min 5 s | 420 |
 | mutants | `make mutants` | 20 min 54 s | 2,450 |
 | whole run | `.ci/run` | 85 min 41 s | 9,692 |
+
+After that run the unit benches were made cheaper to compile (the engine bench's programs go
+through one process, so its run body is compiled once per harness, and four benches and build 5
+are compiled at `-O0`), and the job pool now starts the longest tasks first. `make test JOBS=2`
+was then measured on a fresh build folder with a cold ccache, not pinned to two cores, on the
+shared 8-core machine. It passed 135 and failed none, `fifo_full_modes` included (26 s). That run
+also compiled builds 1 and 3 at `-O0`, and their tests took 499 CPU seconds against 61 in the
+two-core run, so both are back at `-O1`. `TEST_BUILDS='1 3' UNITS=none make test JOBS=2` at
+`-O1` then took @B13@ CPU seconds for both compiles and their 42 tests, against 685 at `-O0`.
+
+| Part of `make test`, JOBS=2, not pinned | Make target | Wall | CPU seconds |
+|---|---|---|---|
+| testbench compiles, builds 0 (with coverage) to 5, builds 1 and 3 at `-O0` | `make test` | | 1,271 |
+| unit benches (11) | `make test` | | 1,634 |
+| top-level runs (124) | `make test` | | 2,594 |
+| test, whole stage | `make test` | 46 min 22 s | 5,499 |
 
 ## Layout and sign-off
 

@@ -147,7 +147,7 @@ was then measured on a fresh build folder with a cold ccache, not pinned to two 
 shared 8-core machine. It passed 135 and failed none, `fifo_full_modes` included (26 s). That run
 also compiled builds 1 and 3 at `-O0`, and their tests took 499 CPU seconds against 61 in the
 two-core run, so both are back at `-O1`. `TEST_BUILDS='1 3' UNITS=none make test JOBS=2` at
-`-O1` then took @B13@ CPU seconds for both compiles and their 42 tests, against 685 at `-O0`.
+`-O1` then took 404 CPU seconds for both compiles and their 42 tests, against 685 at `-O0`.
 
 | Part of `make test`, JOBS=2, not pinned | Make target | Wall | CPU seconds |
 |---|---|---|---|

@@ -143,9 +143,8 @@ cycle watchdog at the end of the stage.
 After that run the unit benches were made cheaper to compile (the engine bench's programs go
 through one process, so its run body is compiled once per harness, and the repair, access and
 online benches and build 5 are compiled at `-O0`), and the job pool now starts the longest tasks
-first. `make test JOBS=2`
-was then measured on a fresh build folder with a cold ccache, not pinned to two cores, on the
-shared 8-core machine. It passed 135 and failed none, `fifo_full_modes` included (26 s). That run
+first. `make test JOBS=2` was then measured on a fresh build folder with a cold ccache, not
+pinned to two cores, on the shared 8-core machine. It passed 135 and failed none, `fifo_full_modes` included (26 s). That run
 also compiled builds 1 and 3 at `-O0`, and their tests took 499 CPU seconds against 61 in the
 two-core run, so both are back at `-O1`. `TEST_BUILDS='1 3' UNITS=none make test JOBS=2` at
 `-O1` then took 404 CPU seconds for both compiles and their 42 tests, against 685 at `-O0`.

@@ -85,6 +85,12 @@ fi
 python3 "$here/bira_mc.py" check --out "$out" --maps "$maps" || status=1
 
 [ -n "$area_job" ] && wait "$area_job"
-python3 "$here/bira_mc.py" table --out "$out"
+python3 "$here/bira_mc.py" table --out "$out" >"$out/table.txt" || status=1
+cat "$out/table.txt"
+# An area that was asked for and not measured fails, so the table never goes out without it
+if [ "${AREA:-1}" != 0 ] && grep -q "not measured" "$out/table.txt"; then
+  echo "FAIL bira_mc area: synthesis gave no area (log: $out/area.log)"
+  status=1
+fi
 echo "bira_mc runtime $(($(date +%s) - start)) s, $maps maps per lane"
 exit $status

@@ -60,22 +60,22 @@ recovery-timing exception in the constraints.
 Partition
 ---------
 
-========================  =======  =================================================================
+========================  =======  =============================================================================================================
 Unit                      Sits in  Modules
-========================  =======  =================================================================
-Access and registers      hub      amb_tap, amb_tap_bridge, amb_apb_regs, amb_status
-Scheduler and sequencers  hub      amb_scheduler, amb_march_seq, amb_prog_store
+========================  =======  =============================================================================================================
+Access and registers      hub      amb_tap, amb_tap_bridge, amb_apb_regs, amb_apb_access, amb_apb_command, amb_apb_read, amb_apb_pkg, amb_status
+Scheduler and sequencers  hub      amb_scheduler, amb_sched_groups, amb_sched_start, amb_march_seq, amb_prog_store
 Failure FIFO              hub      amb_fail_fifo
 Repair and fuses          hub      amb_repair_ctrl, amb_fuse_load, amb_fuse_program, amb_fuse_ctrl, amb_crc32
 Online test control       hub      amb_online
 Test engine               collar   amb_collar_engine, amb_addr_gen, amb_data_gen
 Collar datapath           collar   amb_collar, amb_collar_port, amb_addr_scramble, amb_repair_steer, amb_word_cam
-Compare and capture       collar   amb_compare, amb_fail_capture
-Redundancy analysis       collar   amb_bira, amb_bira_rowcol
+Compare and capture       collar   amb_compare, amb_fail_capture, amb_fail_count
+Redundancy analysis       collar   amb_bira, amb_bira_rowcol, amb_bira_table, amb_bira_alloc, amb_bira_check
 Repair register           collar   amb_repair_reg
 Online test engine        collar   amb_transparent
 Link and wrappers         common   amb_link, amb_skid, amb_sync, amb_rst_sync, amb_ram_1r1w
-========================  =======  =================================================================
+========================  =======  =============================================================================================================
 
 The configuration package defines one ``amb_cfg_t`` per build, and every unit takes the whole struct
 or its own shape from it. Functional and macro port structs and the link structs are type
@@ -118,7 +118,9 @@ Stage  Work
 =====  ===================================================================================
 
 The address generator is loaded with the next element while the current one runs, so an element
-boundary costs 0 to 2 idle cycles. Gray order walks precomputed index intervals whose codes are in
+boundary costs 0 to 2 idle cycles in the built-in programs. After an LFSR element of a wide
+address the prefetch queue has to refill, which we measured at up to 4 idle cycles
+(``amb_engine_tb`` in ``make test``). Gray order walks precomputed index intervals whose codes are in
 range, which gives one in-range address per cycle with no search. Complement order runs two cursors.
 The data generator reduces every background to one value for the even IOs and one for the odd IOs,
 because a mux of two or more gives every IO of a word the same column parity.
@@ -177,7 +179,7 @@ port to ``amb_fuse_load`` or ``amb_fuse_program``. ``amb_fuse_ctrl`` keeps up to
 requests in flight. A load expands records on the fly into chain bits, checking order, width and
 count as they come and the CRC at the end, and applies only a clean image. With link stages of 1
 and a fuse read latency of 4 the default build's chain is 701 bits and a full load takes 841
-cycles.
+cycles (``fuse_load_applied`` in ``make test``).
 
 Programming circulates the chain once and writes one record per used spare after a blank check of
 each word. The blank checks run up to three words ahead. Each word written is read back as the
@@ -220,7 +222,7 @@ Budget                          Figure                                      How 
 ==============================  ==========================================  ======================================================
 Clock                           450 MHz, ASAP7 slow corner                  compare over two stages, registered hub fan-out and arbiter levels
 Operation rate                  one access per cycle per collar             no stall in production mode, generator queue, next descriptor held
-Element turnaround              at most 6 idle cycles                       generator loaded during the current element, 0 to 2 cycles in practice
+Element turnaround              at most 6 idle cycles                       generator loaded during the current element, at most 4 measured
 Key-on length                   within 2% of the model                      deterministic first fit that the model repeats
 Functional wait, online test    at most 2 cycles                            two-consecutive-steal limit, joint over both 1R1W ports
 Power-up repair                 at most 4,096 cycles                        701-bit chain moved with valid bits, four fuse reads in flight

@@ -4,10 +4,9 @@ Design review
 The architecture was reviewed twice by readers who took no part in it. They worked concrete cases
 through it, such as operations meeting on the same state, full queues, and errors and resets in
 mid-operation, and recomputed its budgets. Each finding below is a failing case they could show.
-The first review (DR-01 to DR-12) came before any design work, and every fix is in the architecture
-and in the interface specification. The second review (DR-13 to DR-17) came while the first units
-were being written. Its five cases are settled in the interface specification, and each has its
-test.
+Every fix of the first review (DR-01 to DR-12) is in the architecture and in the interface
+specification. The five cases of the second review (DR-13 to DR-17) are settled in the interface
+specification, and each has its test.
 
 Tests are named as in the test lists (``dv/tests/cases/*.list``, run by ``make test``) or by their
 unit testbench under ``dv/unit``, and the formal proofs by their task in ``dv/formal``.

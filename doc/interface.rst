@@ -356,8 +356,8 @@ Offset                         Name                Access  Reset                
 0xC00 + 4k                     PROG_TABLE          RW      0                               k = 0 to 3: [5:0] first entry, [12:8] element count minus one
 0xD00 to 0xD0C                 ONLINE_*            see     see text                        see `Online transparent test`_
 0xE00 to 0xE08                 FUSE_*              RO      0                               see `Repair steering, chain and fuses`_
-0x4000 + 0x100c + 4r           collar window       RO      0                               r = 0 to 63, see `Collar window`_
-0x8000 + 0x200c + 4r           collar counts       RO      0                               r = 0 to 127, see `Fail counters`_
+0x4000 + 0x100 x c + 4 x r     collar window       RO      0                               r = 0 to 63, see `Collar window`_
+0x8000 + 0x200 x c + 4 x r     collar counts       RO      0                               r = 0 to 127, see `Fail counters`_
 =============================  ==================  ======  ==============================  ===================================================
 
 GROUP_CFG resets to enable 1 for ``g`` below the group count and 0 above it, program 0 (March C-),

@@ -110,79 +110,80 @@ Tests
 
 Top-level tests, by area (build in brackets where it is not the default):
 
-=====================================  ===================================================================================
-Test                                   What it checks
-=====================================  ===================================================================================
-``idcode_bypass``                      IR capture, IDCODE after reset and after Test-Logic-Reset, BYPASS, STATUS register
-``reg_reset``                          every register's reset value and access type, unmapped addresses
-``reg_access``                         read-write bits, partial strobes, value checks, W1C, write-only reads, TAP errors
-``shadow_run``                         writes during a run reach only the shadows, the next RUN takes them
-``cmd_busy``                           rejection while busy per master, ABORT always taken, errors while idle
-``cmd_same_cycle``                     TAP and APB commands at every offset around one cycle
-``irq``                                every interrupt source, enable at once, W1C against a set in the same cycle
-``reset_domains``                      each reset alone in mid-traffic, core reset during a TAP access, TAP reset mid-access
-``reset_first_cycle``                  APB and TAP access in the first cycle after each reset, TAP request at core release
-``tap_poll``                           polling before ready, rejected start, no repeated result
-``tap_pause``                          IR, IDCODE, BYPASS and register access scans through Pause and Exit2 at every position
-``fifo_drain_mixed``                   FIFO drained by both masters interleaved, no record torn, lost or repeated
-``fifo_full_modes``                    every collar failing, diagnostic and production groups at once: records, drops, counts
-``group_end_states``                   abort with every group running and with one pending, timeout, group over the budget
-``keyon_func``                         strap high: no functional access until key-on done, data written after it reads back
-``func_traffic``                       random functional traffic on every collar with runs on some groups
-``func_reset``                         core and TAP resets in mid-traffic on the functional ports
-``run_params``                         HAMMER_COUNT 0 and 1, PAUSE_CYCLES 0, an inverse write without a read
-``openocd_march``                      OpenOCD over remote_bitbang runs March C- and reads the result, scans through Pause and Exit2
-``march_faults``                       March C- raw mode with stuck-at, transition and coupling faults on every collar
-``march_faults_tap``                   the same read through the TAP
-``march_faults_af``                    address decoder, decoder-delay and read-recovery faults, misses predicted by the model
-``march_modes`` (builds 0, 3)          every order, row-fast and column-fast, every background, 55/AA pairs, raw mode
-``march_hammer_pause`` (builds 0, 1)   read-disturb cells found only by the longer hammer, retention only after the long pause
-``march_repaired_orders``              complement, Gray, LFSR and walking orders in repaired mode with row, column and word repair
-``march_clean_cm/cp/cb`` (builds 0-4)  fault-free built-in programs on every build, access counts and no records
-``march_clean_raw`` (builds 0, 3)      raw mode over spare rows and spare IOs
-``march_dr04_spare_row`` (build 2)     stuck cell in spare row 2 of the 65,536-word collar
-``march_dr06_hammer``                  diagnostic mode, FIFO full inside a hammer element
-``march_dr06_recovery``                diagnostic mode, write-recovery fault, stalls between write and read
-``march_keyon_throughput``             one access per cycle, turnaround at most 6, key-on length within 2% of the model
-``sched_first_fit`` (builds 0, 3)      first fit under several toggle budgets against the schedule model
-``sched_over_budget`` (builds 1, 3)    a group wider than the whole budget is skipped
-``sched_timeout`` (build 3)            a group timing out while others run, the budget returned at its end
-``sched_timeout_diag`` (build 3)       a timeout that does not count a diagnostic stall
-``sched_abort`` (build 3)              ABORT in a pause and a hammer with groups pending, then a new RUN
-``sched_run_busy`` (build 3)           commands and shadow writes during a run
-``sched_regroup`` (build 3)            collars moved between groups
-``sched_dr11``                         a 64-word collar finishes its elements while a 4,096-word one is in its first
-``fuse_blank_load``                    blank array: ready within 16 cycles, state blank, no error
-``fuse_load_applied``                  image with every spare used: load time, active state equals the image, traffic
-``fuse_corrupt_image``                 every kind of corrupt image: ready released, error code, interrupt, no repair
-``fuse_reset_mid_load``                core resets at random points of a load, reload applies
-``fuse_program_roundtrip``             analysis, apply, program, reset, reload, all compared bit by bit
-``fuse_program_not_blank``             programming over a set word stops with an error and writes no header
-``fuse_verify_record``                 a record bit that does not program, after a blank load: FUSE_STATUS, FUSE_VERIFY
-``fuse_verify_crc_escape``             a CRC-keeping failure over record words, after a programming; loaded under a header
-``fuse_verify_crc_word``               a CRC word bit that does not program, after a blank load: FUSE_STATUS, FUSE_VERIFY
-``fuse_verify_header``                 a magic bit after a programming and a count bit after a blank load: FUSE_STATUS
-``fuse_verify_status``                 FUSE_STATUS after success, set words, a verify error, a rejected command, a reset
-``count_march``                        fail counters after March C-, a saturating program and a diagnostic rerun, against the model
-``count_sweep`` (build 3)              fail counters of every collar in raw and repaired runs, row tables short, full and over
-``repair_apply_retest``                raw March with faults on six collars, results checked, apply, repaired retest
-``march_dr05_spare_fault``             must-repair row with a faulty spare row 0 (collars 2 and 7)
-``bira_spare_io_row_fault``            bad row through the spare IO plus a bad data IO
-``repair_spare_row_fault``             faulty spare rows never used, repair with the others
-``repair_word_cam``                    WORD collars with up to 8 and with 9 failing words
-``online_basic``                       passes, signatures, stop, every word as found
-``online_intrusion``                   rate 0, threshold 0, 90% random traffic on every collar, waits and data
-``online_window_writes``               hot words written and read while they are held, SP and 1R1W
-``online_1r1w_order``                  circular-buffer traffic on 1R1W collars, order as presented
-``online_fault_detect``                stuck cells found, first failing collar, interrupt, error address
-``online_rejects``                     commands rejected during the load and while online test runs
-``online_stop_mid``                    stops at random times with and without traffic
-``cover_commands``                     every command from the TAP taken and rejected, TAP ABORT, APB commands at every offset around a TAP one, W1C during drops
-``cover_orders``                       every order up and down, complement row-fast and column-fast, raw and repaired, every collar
-``cover_analysis``                     scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)
-``tap_reset_outstanding``              TAP POP, write and window read dropped by trst_n or Test-Logic-Reset at the core, reported lost, done once at most (builds 0, 1)
-``tap_reset_twice`` (build 1)           a dropped access still reported lost after a second TAP reset before the first capture
-=====================================  ===================================================================================
+===============================================  =========================================================================================================================
+Test                                             What it checks
+===============================================  =========================================================================================================================
+``idcode_bypass`` (builds 0, 1)                  IR capture, IDCODE after reset and after Test-Logic-Reset, BYPASS, STATUS register
+``reg_reset`` (builds 0, 1)                      every register's reset value and access type, unmapped addresses
+``reg_access`` (build 1)                         read-write bits, partial strobes, value checks, W1C, write-only reads, TAP errors
+``shadow_run`` (build 1)                         writes during a run reach only the shadows, the next RUN takes them
+``cmd_busy`` (build 1)                           rejection while busy per master, ABORT always taken, errors while idle
+``cmd_same_cycle`` (build 1)                     TAP and APB commands at every offset around one cycle
+``irq`` (build 1)                                every interrupt source, enable at once, W1C against a set in the same cycle
+``reset_domains`` (builds 0, 1)                  each reset alone in mid-traffic, core reset during a TAP access, TAP reset mid-access
+``reset_first_cycle`` (build 1)                  APB and TAP access in the first cycle after each reset, TAP request at core release
+``tap_poll`` (builds 0, 1)                       polling before ready, rejected start, no repeated result
+``tap_pause`` (builds 0, 1)                      IR, IDCODE, BYPASS and register access scans through Pause and Exit2 at every position
+``fifo_drain_mixed`` (build 1)                   FIFO drained by both masters interleaved, no record torn, lost or repeated
+``fifo_full_modes``                              every collar failing, diagnostic and production groups at once: records, drops, counts
+``group_end_states``                             abort with every group running and with one pending, timeout, group over the budget
+``keyon_func`` (builds 0, 1)                     strap high: no functional access until key-on done, data written after it reads back
+``func_traffic`` (builds 0, 3)                   random functional traffic on every collar with runs on some groups
+``func_reset``                                   core and TAP resets in mid-traffic on the functional ports
+``run_params``                                   HAMMER_COUNT 0 and 1, PAUSE_CYCLES 0, an inverse write without a read
+``openocd_march`` (build 1)                      OpenOCD over remote_bitbang runs March C- and reads the result, scans through Pause and Exit2
+``march_model_check``                            the reference model alone against known answers: orders, data, faults, LFSR shortfall
+``march_faults`` (builds 0, 3, 5)                March C- raw mode with stuck-at, transition and coupling faults on every collar
+``march_faults_tap``                             the same read through the TAP
+``march_faults_af``                              address decoder, decoder-delay and read-recovery faults, misses predicted by the model
+``march_modes`` (builds 0, 3)                    every order, row-fast and column-fast, every background, 55/AA pairs, raw mode
+``march_hammer_pause`` (builds 0, 1)             read-disturb cells found only by the longer hammer, retention only after the long pause
+``march_repaired_orders``                        complement, Gray, LFSR and walking orders in repaired mode with row, column and word repair
+``march_clean_cm/cp/cb`` (builds 0-4)            fault-free built-in programs on every build, access counts and no records
+``march_clean_raw`` (builds 0, 3)                raw mode over spare rows and spare IOs
+``march_dr04_spare_row`` (build 2)               stuck cell in spare row 2 of the 65,536-word collar
+``march_dr06_hammer``                            diagnostic mode, FIFO full inside a hammer element
+``march_dr06_recovery``                          diagnostic mode, write-recovery fault, stalls between write and read
+``march_keyon_throughput`` (builds 0, 4)         one access per cycle, turnaround at most 6, key-on length within 2% of the model
+``sched_first_fit`` (builds 0, 3)                first fit under several toggle budgets against the schedule model
+``sched_over_budget`` (builds 1, 3)              a group wider than the whole budget is skipped
+``sched_timeout`` (build 3)                      a group timing out while others run, the budget returned at its end
+``sched_timeout_diag`` (build 3)                 a timeout that does not count a diagnostic stall
+``sched_abort`` (build 3)                        ABORT in a pause and a hammer with groups pending, then a new RUN
+``sched_run_busy`` (build 3)                     commands and shadow writes during a run
+``sched_regroup`` (build 3)                      collars moved between groups
+``sched_dr11``                                   a 64-word collar finishes its elements while a 4,096-word one is in its first
+``fuse_blank_load``                              blank array: ready within 16 cycles, state blank, no error
+``fuse_load_applied`` (builds 0, 2, 3, 4)        image with every spare used: load time, active state equals the image, traffic
+``fuse_corrupt_image``                           every kind of corrupt image: ready released, error code, interrupt, no repair
+``fuse_reset_mid_load``                          core resets at random points of a load, reload applies
+``fuse_program_roundtrip`` (builds 0, 2, 3, 4)   analysis, apply, program, reset, reload, all compared bit by bit
+``fuse_program_not_blank``                       programming over a set word stops with an error and writes no header
+``fuse_verify_record``                           a record bit that does not program, after a blank load: FUSE_STATUS, FUSE_VERIFY
+``fuse_verify_crc_escape``                       a CRC-keeping failure over record words, after a programming; loaded under a header
+``fuse_verify_crc_word``                         a CRC word bit that does not program, after a blank load: FUSE_STATUS, FUSE_VERIFY
+``fuse_verify_header``                           a magic bit after a programming and a count bit after a blank load: FUSE_STATUS
+``fuse_verify_status``                           FUSE_STATUS after success, set words, a verify error, a rejected command, a reset
+``count_march``                                  fail counters after March C-, a saturating program and a diagnostic rerun, against the model
+``count_sweep`` (build 3)                        fail counters of every collar in raw and repaired runs, row tables short, full and over
+``repair_apply_retest`` (builds 0, 2, 3, 4)      raw March with faults on six collars, results checked, apply, repaired retest
+``march_dr05_spare_fault``                       must-repair row with a faulty spare row 0 (collars 2 and 7)
+``bira_spare_io_row_fault`` (builds 0, 2, 3, 4)  bad row through the spare IO plus a bad data IO
+``repair_spare_row_fault`` (builds 0, 2, 3, 4)   faulty spare rows never used, repair with the others
+``repair_word_cam``                              WORD collars with up to 8 and with 9 failing words
+``online_basic``                                 passes, signatures, stop, every word as found
+``online_intrusion`` (builds 0, 2, 3, 4)         rate 0, threshold 0, 90% random traffic on every collar, waits and data
+``online_window_writes`` (builds 0, 2, 3, 4)     hot words written and read while they are held, SP and 1R1W
+``online_1r1w_order`` (builds 0, 3, 4)           circular-buffer traffic on 1R1W collars, order as presented
+``online_fault_detect``                          stuck cells found, first failing collar, interrupt, error address
+``online_rejects``                               commands rejected during the load and while online test runs
+``online_stop_mid``                              stops at random times with and without traffic
+``cover_commands``                               every command from the TAP taken and rejected, TAP ABORT, APB commands at every offset around a TAP one, W1C during drops
+``cover_orders``                                 every order up and down, complement row-fast and column-fast, raw and repaired, every collar
+``cover_analysis``                               scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)
+``tap_reset_outstanding`` (builds 0, 1)          TAP POP, write and window read dropped by trst_n or Test-Logic-Reset at the core, reported lost, done once at most
+``tap_reset_twice`` (build 1)                    a dropped access still reported lost after a second TAP reset before the first capture
+===============================================  =========================================================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:
 
@@ -264,7 +265,8 @@ branches that the other tests leave unhit on the default build, and ``cover.list
    * -
      - ``amb_tap_outstanding_cg.start_rejected_cp``, ``amb_tap_outstanding_cg.tap_reset_cp``,
        ``amb_tap_outstanding_cg.core_reset_cp``
-     - a start while an access is outstanding, and a TAP or core reset during one
+     - a start while an access is outstanding, and a Test-Logic-Reset or core reset during one
+       (trst_n clears the TAP side at once, before a TCK edge can sample it)
    * - Scheduler
      - ``amb_group_end_cg.end_state_cp``
      - every group end state (PASS, FAIL, TIMEOUT, SKIPPED, ABORTED)
@@ -339,7 +341,7 @@ Functional wait at most 2 cycles   online test at its highest rate with 90% rand
 No functional data corrupted       functional driver images during online test                                      running
 Redundancy at least 97%            2,000 clustered and scattered maps per spare configuration, fixed seeds           running
 Power-up repair at most 4,096      cycles from core reset release to ready with a full fuse image                   running
-Coverage 90% lines and branches    Verilator line and branch coverage over the test list, exclusions with reasons   planned
+Coverage 90% lines and branches    Verilator line and branch coverage over the test list, exclusions with reasons   running
 Mutants                            30 one-line mutants drawn by ``dv/mutants/draw.sh``, each against its test        running
 =================================  ===============================================================================  =========
 
@@ -439,8 +441,9 @@ Layout build and gate level
 faults on every collar, checked against the model) on the layout build at RTL. ``make gates``
 synthesizes ``amb_pnr_top`` with the flow and runs two checks on the netlist outside CI:
 
-* The same ``march_faults`` test in Verilator, with the platform's ASAP7 cell models read as they
-  are and the testbench unchanged (the netlist takes the place of the RTL).
+* The same ``march_faults`` test in Verilator, with cell functions that Yosys writes from the
+  platform's Liberty and the testbench unchanged (the netlist takes the place of the RTL). The
+  platform's Verilog cell models are used only in the Icarus run.
 * The reset from X in Icarus (``dv/gates/tb_reset_x.sv``): every flop and macro starts at X, both
   resets fall at 1 ps and are released six cycles later, and from the first clock edge to 400
   cycles after the release the bench checks on every edge that ``tdo_en``, ``pready``, ``pslverr``, ``irq``,
@@ -460,5 +463,3 @@ Not run yet
   16-entry queue, but not by simulating the RTL on every depth.
 * The scheduler's and the collar engine's own timing figures for the key-on length are nominal in
   the model, within the 2% tolerance.
-* Coverage and cover points.
-* The top-level repair and online tests run on the default build only.

@@ -201,8 +201,8 @@ Figures below come from the named make target on an 8-core machine.
 |---|---|---|---|
 | Tests (unit benches and top-level lists) | 133 passed, 1 failed (`fifo_full_modes` on build 0, listed in the known issues) | all pass | `make test` |
 | Whole CI run, two cores | 188 passed, 5 failed in 85 min 41 s (9,692 CPU seconds); the failures are `fifo_full_modes`, the coverage check and three access mutants reported as not built, all in the known issues | within 60 minutes on two cores, all pass | `.ci/run` |
-| Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 4 clean | clean | `make lint` |
-| Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 4 | clean | `make elab` |
+| Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 5 clean (build 5 run alone with `BUILDS=5`) | clean | `make lint` |
+| Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 5 (build 5 run alone with `BUILDS=5`) | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
 | Operation rate | one access per cycle inside every element, every collar | one per cycle | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
 | Element turnaround | 0 idle cycles on every collar of the key-on; at most 4 after a width-15 LFSR element | at most 6 | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |

@@ -127,38 +127,24 @@ passes with an empty `HOME`.
 
 The two-core CI time was measured with
 `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone, with a cold ccache, while
-other jobs ran on the machine's other six cores. It took 85 min 41 s (9,692 CPU seconds), past the 60 minutes asked of it
-(see `dv/known_issues.txt`). `make test` holds the run: its 123 top-level runs, 11 unit benches
-and six testbench compiles took 6,504 CPU seconds, and `fifo_full_modes` alone ran 1,345 s to its
-cycle watchdog at the end of the stage.
+a layout run used four of the machine's other six cores. It took 80 min 32 s (9,076 CPU seconds),
+past the 60 minutes asked of it (see `dv/known_issues.txt`), and ended `196 passed, 1 failed`. The
+failure was the coverage check, on an exclusion whose line had moved with the RTL; with the line
+corrected, `make coverage REUSE=1` on the same data passes. `make test` holds the run. The testbench
+compiles took about 40% more CPU seconds in this run than in the one before on the same sources,
+so part of the figure is the shared machine.
 
 | Stage | Make target | Wall | CPU seconds |
 |---|---|---|---|
-| lint and elab, side by side | `make lint`, `make elab` | 3 min 5 s | 303 |
-| testbench compiles, builds 0 (with coverage) to 5 | `make test` | | 1,217 |
-| unit benches (11) | `make test` | | 2,098 |
-| top-level runs (123) | `make test` | | 3,118 |
-| test, whole stage | `make test` | 55 min 27 s | 6,504 |
-| coverage report on the data of make test | `make coverage REUSE=1` | 11 s | 11 |
-| formal proofs and their Verilator runs | `make formal` | 6 min 5 s | 420 |
-| mutants | `make mutants` | 20 min 54 s | 2,450 |
-| whole run | `.ci/run` | 85 min 41 s | 9,692 |
-
-After that run the unit benches were made cheaper to compile (the engine bench's programs go
-through one process, so its run body is compiled once per harness, and the repair, access and
-online benches and build 5 are compiled at `-O0`), and the job pool now starts the longest tasks
-first. `make test JOBS=2` was then measured on a fresh build folder with a cold ccache, not
-pinned to two cores, on the shared 8-core machine. It passed 135 and failed none, `fifo_full_modes` included (26 s). That run
-also compiled builds 1 and 3 at `-O0`, and their tests took 499 CPU seconds against 61 in the
-two-core run, so both are back at `-O1`. `TEST_BUILDS='1 3' UNITS=none make test JOBS=2` at
-`-O1` then took 404 CPU seconds for both compiles and their 42 tests, against 685 at `-O0`.
-
-| Part of `make test`, JOBS=2, not pinned | Make target | Wall | CPU seconds |
-|---|---|---|---|
-| testbench compiles, builds 0 (with coverage) to 5, builds 1 and 3 at `-O0` | `make test` | | 1,271 |
-| unit benches (11) | `make test` | | 1,634 |
-| top-level runs (124) | `make test` | | 2,594 |
-| test, whole stage | `make test` | 46 min 22 s | 5,499 |
+| lint and elab, side by side | `make lint`, `make elab` | 4 min 20 s | 432 |
+| testbench compiles, builds 0 (with coverage) to 5 | `make test` | | 1,684 |
+| unit benches (11) | `make test` | | 1,778 |
+| top-level runs (127) | `make test` | | 2,338 |
+| test, whole stage | `make test` | 49 min 12 s | 5,872 |
+| coverage report on the data of make test | `make coverage REUSE=1` | 12 s | 12 |
+| formal proofs and their Verilator runs | `make formal` | 7 min 25 s | 498 |
+| mutants | `make mutants` | 19 min 19 s | 2,258 |
+| whole run | `.ci/run` | 80 min 32 s | 9,076 |
 
 ## Layout and sign-off
 
@@ -192,6 +178,13 @@ logs and layouts stay in the build folder.
 | Collar 0 unit (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | 26,970 cells, 4,244 um2 after synthesis; 32,134 nets, every one routed, 0 router DRC violations; setup +638.5 ps (WC) and +1,036 ps (BC), hold +49.6 ps (WC) and +19.6 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 5,518 s | `make pnr` |
 | Collar 1 unit (1R1W, word repair, fakeregfile_64x64) | 24,570 cells, 3,903 um2 after synthesis; 30,974 nets, every one routed, 0 router DRC violations; setup +621 ps (WC) and +1,085 ps (BC), hold +30 ps (WC) and +22 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 3,026 s | `make pnr` |
 | Collar 2 unit (SP, 512x8, read latency 2, word repair, fakeram_512x8) | 16,365 cells after synthesis; 19,755 nets, every one routed, 0 router DRC violations; setup +674 ps (WC) and +1,139 ps (BC), hold +37.5 ps (WC) and +23.5 ps (BC), no failing endpoint; 736 ports, each with a minimum and a maximum delay; 1,870 s | `make pnr` |
+| Hub unit, with the FIFO's fakeregfile_64x64 macros | 47,828 cells, 7,350 um2 after synthesis; 58,346 nets, every one routed, 0 router DRC violations; setup +177.9 ps (WC) and +645.3 ps (BC), hold +50.3 ps (WC) and -15.8 ps (BC) at 177 FIFO macro write-data inputs, so sign-off fails (listed); 1,357 ports, each with a minimum and a maximum delay; 6,615 s | `make pnr` |
+
+The layout runs used the sources before three later changes, none laid out again: the TAP drop
+record fix in the hub, the word CAM lookups moved into `amb_word_cam` (the old and new
+`amb_collar_port` were proved equivalent with eqy at the three layout-build shapes), and five more
+records in each collar's local fail queue. Collars 1 and 2 were laid out before the per-source CAM
+compare as well.
 
 ## Measured results
 
@@ -199,8 +192,8 @@ Figures below come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 133 passed, 1 failed (`fifo_full_modes` on build 0, listed in the known issues) | all pass | `make test` |
-| Whole CI run, two cores | 188 passed, 5 failed in 85 min 41 s (9,692 CPU seconds); the failures are `fifo_full_modes`, the coverage check and three access mutants reported as not built, all in the known issues | within 60 minutes on two cores, all pass | `.ci/run` |
+| Tests (unit benches and top-level lists) | 138 passed, 0 failed (11 unit benches, 127 top-level runs) | all pass | `make test` |
+| Whole CI run, two cores | 196 passed, 1 failed in 80 min 32 s (9,076 CPU seconds); the failure is the coverage check on an exclusion line moved by the RTL, corrected after the run and passing on the same data | within 60 minutes on two cores, all pass | `.ci/run` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 5 clean (build 5 run alone with `BUILDS=5`) | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 5 (build 5 run alone with `BUILDS=5`) | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
@@ -212,14 +205,14 @@ Figures below come from the named make target on an 8-core machine.
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records); the 4,096-cycle limit is the default build's | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12); online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W) | proved | `make formal` |
-| Mutants (30 drawn over ten units) | 27 killed, 1 proved equivalent by eqy (m23), 2 waived as equivalent by argument (m16, m28); 30 passed, 0 failed | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage, default build | 96.3% after exclusions; 247 of 250 cover bins hit, so the check fails | 90% and every bin | `make coverage` |
+| Mutants (30 drawn over ten units) | 27 killed, 1 proved equivalent by eqy (m23, at the analysis module's default shape), 2 waived as equivalent by argument (m16, m28); 30 passed, 0 failed | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
+| Line and branch coverage, default build | 97.0% after exclusions (14,108 of 14,543 points), 250 of 250 cover bins hit, on the data of the two-core CI run with the corrected exclusion | 90% and every bin | `make coverage` |
 | Setup slack at 450 MHz, slow corner, synthesized netlist | +130.7 ps on `clk`, +3,911 ps on `tck` (build 0, 577,543 cells, 82,106 um2) | no negative slack | `make synth BUILD=0` |
 | Hold slack, fast corner, synthesized netlist | -1.06 ps at the failure FIFO's register-file write data (117 endpoints), ideal clocks and no hold buffering | no negative slack | `make synth BUILD=0` |
 
 The repair-rate table in `doc/verification.rst` gives every configuration, the area and the
 analysis time of each scheme. Synthesis figures are from the netlist before placement, with ideal
-clocks. The whole of build 4 was not synthesized (see `dv/known_issues.txt`, which lists every miss
+clocks, and from the sources before the deeper collar fail queues and the TAP drop record fix. The whole of build 4 was not synthesized (see `dv/known_issues.txt`, which lists every miss
 and every check not run).
 
 The flat netlist keeps no hierarchy on its gates, so `UNIT_STATS=1 make synth BUILD=0` maps the

@@ -62,6 +62,13 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
+# TIMING REPAIR
+# The flow repairs hold only after clock tree synthesis and after global routing, on estimated
+# parasitics, and stops at zero slack. Detailed routing and extraction then moved the fast-corner
+# hold of the hub's register-file write-data pins (50 ps library hold, driven straight from flops)
+# below zero, so hold is repaired to a margin that covers that shift (picoseconds).
+export HOLD_SLACK_MARGIN = 30
+
 # SIGN-OFF REPORT
 # Per-corner slack, routing and port-delay sections for syn/pnr.sh, written in the final report
 # step after extraction.

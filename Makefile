@@ -21,8 +21,9 @@ test:
 mutants:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/mutants/run_mutants.sh
 
+# SYNTH_UNIT=hub synthesizes and times the hub of build BUILD alone
 synth:
-	BUILD=$(BUILD) BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) syn/synth.sh
+	BUILD=$(BUILD) SYNTH_UNIT=$(SYNTH_UNIT) BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) syn/synth.sh
 
 formal:
 	BUILD_DIR=$(BUILD_DIR) dv/formal/run.sh

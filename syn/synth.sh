@@ -4,14 +4,36 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 
 BUILD="${BUILD:-0}"
+SYNTH_UNIT="${SYNTH_UNIT:-top}"
 BUILD_DIR="${BUILD_DIR:-build}"
 JOBS="${JOBS:-$(nproc)}"
 DESIGN_CONFIG="${DESIGN_CONFIG:-$root/syn/asap7/config.mk}"
 PATHS="${PATHS:-10}"
 
-work=$(realpath -m "$BUILD_DIR/synth/b$BUILD")
-results="$work/results/asap7/amb_top_b$BUILD/base"
-reports="$work/reports/asap7/amb_top_b$BUILD/base"
+# The hub alone is amb_pnr_hub of build BUILD, with its collar ports under the SDC port delays
+case "$SYNTH_UNIT" in
+  top)
+    work=$(realpath -m "$BUILD_DIR/synth/b$BUILD")
+    nick=amb_top_b$BUILD
+    lists=(rtl/amb.f)
+    ;;
+  hub)
+    work=$(realpath -m "$BUILD_DIR/synth/hub_b$BUILD")
+    nick=amb_hub_b$BUILD
+    lists=(rtl/amb.f rtl/pnr/pnr.f)
+    ;;
+  *)
+    echo "FAIL synth: SYNTH_UNIT=$SYNTH_UNIT is neither top nor hub"
+    exit 1
+    ;;
+esac
+label="$SYNTH_UNIT build $BUILD"
+if [ "${UNIT_STATS:-0}" = 1 ] && [ "$SYNTH_UNIT" != top ]; then
+  echo "FAIL synth $label: UNIT_STATS=1 splits amb_top only"
+  exit 1
+fi
+results="$work/results/asap7/$nick/base"
+reports="$work/reports/asap7/$nick/base"
 mkdir -p "$work"
 
 # FILE LIST
@@ -34,19 +56,22 @@ expand_list() {
   done <"$list"
 }
 
-if ! expand_list rtl/amb.f >"$work/amb_files.txt"; then
-  echo "FAIL synth build $BUILD: rtl/amb.f does not expand"
-  exit 1
-fi
+: >"$work/amb_files.txt"
+for list in "${lists[@]}"; do
+  if ! expand_list "$list" >>"$work/amb_files.txt"; then
+    echo "FAIL synth $label: $list does not expand"
+    exit 1
+  fi
+done
 
 flow() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$DESIGN_CONFIG" WORK_HOME="$work" BUILD="$BUILD" \
-    NUM_CORES="$JOBS" "$@"
+    SYNTH_UNIT="$SYNTH_UNIT" NUM_CORES="$JOBS" "$@"
 }
 
 # SYNTHESIS
 if ! flow synth >"$work/flow.log" 2>&1; then
-  echo "FAIL synth build $BUILD (log: $work/flow.log)"
+  echo "FAIL synth $label (log: $work/flow.log)"
   grep -E 'ERROR|[Ee]rror:|error:' "$work/flow.log" | head -n 20
 
   # The flow's quiet log drops the front end's messages, so the failing step runs again in full.
@@ -131,7 +156,7 @@ EOF
 
 if ! TIMING_DIR="$work" TIMING_PATHS="$PATHS" flow run RUN_SCRIPT="$work/timing.tcl" \
   RUN_LOG_NAME_STEM=timing >"$work/timing.log" 2>&1; then
-  echo "FAIL timing build $BUILD (log: $work/timing.log)"
+  echo "FAIL timing $label (log: $work/timing.log)"
   grep -E 'ERROR|[Ee]rror' "$work/timing.log" | head -n 20
   exit 1
 fi
@@ -141,17 +166,17 @@ status=0
 for section in 'SECTION resets' 'SECTION setup WC by clock' 'SECTION hold BC by clock' \
   'SECTION setup WC by unit' 'SECTION end'; do
   if ! grep -q "^$section" "$work/timing.log"; then
-    echo "FAIL timing build $BUILD: '$section' missing (log: $work/timing.log)"
+    echo "FAIL timing $label: '$section' missing (log: $work/timing.log)"
     status=1
   fi
 done
 cells=$(awk '/ cells$/ {print $1; exit}' "$reports/synth_stat.txt")
 area=$(awk '/Chip area/ {print $NF; exit}' "$reports/synth_stat.txt")
 if [ -z "$cells" ] || [ -z "$area" ]; then
-  echo "FAIL synth build $BUILD: cell count or area missing from $reports/synth_stat.txt"
+  echo "FAIL synth $label: cell count or area missing from $reports/synth_stat.txt"
   status=1
 fi
-echo "build $BUILD: $cells cells, area $area um^2"
+echo "$label: $cells cells, area $area um^2"
 sed -n '/^SECTION resets/,/^SECTION end/p' "$work/timing.log" |
   grep -v -e '^SECTION end' -e '^-*$' -e '^Group' -e '^$'
 echo "netlist $results/1_2_yosys.v"

@@ -1,8 +1,9 @@
-// Hub of the layout build, laid out as a unit of its own.
+// Hub as a unit of its own, laid out for the layout build and synthesized alone for any build.
 module amb_pnr_hub
   import amb_pkg::*;
 #(
-    localparam amb_cfg_t CFG = amb_build(BUILD_LAYOUT),
+    parameter int unsigned BUILD = BUILD_LAYOUT,
+    localparam amb_cfg_t CFG = amb_build(BUILD),
     localparam int unsigned N = int'(CFG.num_collars)
 ) (
     input  logic                        clk,

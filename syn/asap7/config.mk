@@ -2,13 +2,21 @@ export PLATFORM = asap7
 
 # TOP
 # make synth builds amb_top of build BUILD (0 for the default build, see amb_build in the
-# package). make pnr sets AMB_UNIT to lay out the layout build, whole (top) or unit by unit
-# (hub, collar0, collar1, collar2).
+# package), or with SYNTH_UNIT=hub the hub of that build alone. make pnr sets AMB_UNIT to lay out
+# the layout build, whole (top) or unit by unit (hub, collar0, collar1, collar2).
 BUILD ?= 0
+SYNTH_UNIT ?= top
 AMB_UNIT ?=
 ifeq ($(AMB_UNIT),)
-  export DESIGN_NAME = amb_top
-  export DESIGN_NICKNAME = amb_top_b$(BUILD)
+  ifeq ($(SYNTH_UNIT),top)
+    export DESIGN_NAME = amb_top
+    export DESIGN_NICKNAME = amb_top_b$(BUILD)
+  else ifeq ($(SYNTH_UNIT),hub)
+    export DESIGN_NAME = amb_pnr_hub
+    export DESIGN_NICKNAME = amb_hub_b$(BUILD)
+  else
+    $(error SYNTH_UNIT=$(SYNTH_UNIT) is neither top nor hub)
+  endif
   export VERILOG_TOP_PARAMS = BUILD $(BUILD)
 else ifeq ($(AMB_UNIT),top)
   export DESIGN_NAME = amb_pnr_top

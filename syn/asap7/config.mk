@@ -71,10 +71,12 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
 # TIMING REPAIR
-# The flow repairs hold only after clock tree synthesis and after global routing, on estimated
-# parasitics, and stops at zero slack. Detailed routing and extraction then moved the fast-corner
-# hold of the hub's register-file write-data pins (50 ps library hold, driven straight from flops)
-# below zero, so hold is repaired to a margin that covers that shift (picoseconds).
+# The flow repairs hold at both corners after clock tree synthesis and after global routing, on
+# estimated parasitics, and stops at this margin. Repaired to zero, the hub's register-file
+# write-data pins (50 ps library hold, clock pins late on a long macro clock net) are left within
+# a picosecond of zero at the fast corner, and one layout signed off with them at -15.8 ps after
+# detailed routing and extraction. Hold is therefore repaired to 30 ps at every endpoint
+# (picoseconds).
 export HOLD_SLACK_MARGIN = 30
 
 # SIGN-OFF REPORT

@@ -206,11 +206,10 @@ after a core reset alone:
 
 ``trst_n`` resets the TAP domain: the TAP controller goes to Test-Logic-Reset, the IR loads
 IDCODE, and the TAP half of the bridge is cleared. While ``trst_n`` is low the TAP ignores TMS and
-TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the
-same effect on the bridge. A TAP reset alone never changes core state and never makes the core
-perform an access. An access whose request the core had already seen is performed once and its
-result is dropped. One it had not seen is never performed. Either way the next capture of
-REG_ACCESS shows lost.
+TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the same effect on the
+bridge. Both are called a TAP reset. A TAP reset alone never changes core state. What it does to a
+TAP register access, and when the core still performs that access, is stated in
+`Register access protocol`_.
 
 The TAP controller leaves reset directly on the release of ``trst_n``, without a synchronizer,
 because IEEE 1149.1 requires it to follow TMS from the first rising edge of TCK after the release.
@@ -219,6 +218,25 @@ come at least half a TCK period before the next rising edge of TCK (at or before
 or TMS must be high at that rising edge. With TMS high the first next-state is Test-Logic-Reset
 whether or not a late release has reached every flop. The release of ``trst_n`` against ``tck`` is
 a recovery-timing exception for this reason.
+
+When both domains are reset, the outcome for the TAP register access depends on how far apart the
+two resets are. We count the rising edges of TCK at which ``trst_n`` and ``rst_n`` are both high,
+between the release of the first reset and the assertion of the second. A release is counted from
+the first rising edge of TCK that comes at least half a TCK period after it. A release closer to an
+edge than that may or may not count that edge.
+
+* The resets are one after the other when at least 3 such edges separate them. The lost report of
+  REG_ACCESS then survives both, and it survives any number of resets of either domain, in any
+  order, that follow each other this way.
+* The resets are together when ``trst_n`` and ``rst_n`` are low at the same moment (in either order
+  and with any overlap), or when one is asserted after fewer than 3 such edges. The bridge then
+  starts as at power-up. No access is outstanding, no report is kept, and the next capture of
+  REG_ACCESS shows ready, error, rejected and lost all 0. The core performs no TAP access after the
+  resets. A report that outlived both resets at once would need a flop that neither reset clears,
+  and all control state is reset.
+* A Test-Logic-Reset through TMS is never together with a core reset. Inside a core reset it
+  follows the start of that reset, so it keeps the report. An access outstanding at a core reset
+  and dropped by Test-Logic-Reset before the core answers it is reported lost.
 
 Functional port
 ---------------
@@ -573,7 +591,8 @@ ready set.
    status.
 2. The host polls by scanning with start clear. A capture before the result is there shows ready
    0 and leaves the access outstanding. The first capture after the result arrives shows ready 1
-   with error and rdata, and clears the held result.
+   with error and rdata, and clears the held result. A capture takes the held result, the rejected
+   flag and the lost report at the rising edge of TCK that leaves Capture-DR.
 3. The scan whose capture returned the result may start the next access at its own Update-DR, so
    a host reads a sequence of registers with one scan each once the core keeps pace.
 
@@ -581,18 +600,43 @@ Reject and lost:
 
 * A start while an access is outstanding is rejected. The outstanding access is not affected, and
   the next capture shows rejected and error.
-* A TAP reset (``trst_n`` low or Test-Logic-Reset) drops any outstanding access, including a result
-  that was held and not yet captured, and the first capture after the reset shows lost. A TAP reset
-  with no access outstanding leaves lost at 0. The record of an outstanding access lives in a flop
-  reset by the core reset only, which is why it survives the TAP reset. A start after the TAP reset
-  is accepted and performed once, even while the core is still finishing the handshake of the
-  dropped access.
+* A TAP reset (``trst_n`` low at any moment, or Test-Logic-Reset) drops the outstanding access,
+  including a result that was held and not yet captured, and the next capture shows lost 1 and
+  ready 0. A report that was pending at the TAP reset stays pending. A TAP reset with no access
+  outstanding and no report pending leaves lost at 0.
+* A TAP reset before the rising edge that leaves Capture-DR, also one between the falling and the
+  rising edge in Capture-DR, means that no capture happened. A held result is dropped, a pending
+  report stays pending, and the next capture after the reset shows lost 1 and ready 0.
+* The lost report stays until a capture takes it. Resets of either domain that come one after the
+  other keep it, and resets that come together clear it (see `Resets`_).
+* A start after a TAP reset is accepted and performed once, even while the core is still finishing
+  the handshake of the dropped access.
 * When the core leaves reset with a request already raised, it acknowledges that request with a
   lost status and does not perform it. The capture then shows ready 1, lost 1, error 0 and rdata 0.
   The core acts only on a request that it sees rise after its own reset ended, so it never performs
   an access twice and never performs one nobody issued. A request raised in the synchronizer window
   around the core's reset release is either performed or reported lost, never both.
 * While the core is in reset the TAP side sees no answer, and captures show ready 0.
+
+An access starts at the falling edge of TCK in Update-DR, and the core starts it when it takes the
+request. The core performs an access dropped by a TAP reset exactly once if it had started it
+before the reset, and never if it had not. Either way it discards the result, and the next capture
+shows lost 1 and ready 0. The timing below holds while the core is out of reset from the Update-DR
+on and no earlier TAP access is still at the core:
+
+* A TAP reset asserted before the second rising edge of TCK after the Update-DR falling edge comes
+  before the start, and the access is never performed.
+* A TAP reset asserted more than 2 clk cycles after that rising edge comes after the start, and the
+  access is performed once. Test-Logic-Reset through TMS is entered at the third rising edge after
+  the Update-DR falling edge at the earliest, so it always comes after the start.
+* A TAP reset between these two bounds has one of the two outcomes, never both, and the access is
+  never performed twice.
+
+The start is visible on the APB. The core takes the request no later than 4 clk cycles after that
+rising edge, and an APB transfer presented after that and before the TAP access ends waits for it.
+The TAP access has the wait states that the same transfer would have from the APB. The waiting APB
+transfer then completes at most 2 cycles plus those wait states later than it would alone, which is
+3 cycles behind a POP or a write of a local register.
 
 A host that never starts while an access is outstanding never sees rejected, and its access
 succeeded exactly when the capture shows ready 1, error 0 and lost 0. Collar window
@@ -1009,8 +1053,10 @@ Event and W1C clear of the same INT_STATUS or ERR_STATUS bit    Bit stays set.
 Shadow write during a run                                       Shadow changes, running test does not.
 RUN and shadow write in one cycle (two masters)                 RUN latches the shadow with or without the write (order free).
 TAP start while an access is outstanding                        Rejected, outstanding access unaffected.
-TAP reset during an access                                      Access performed at most once, result lost, lost bit set.
+TAP reset during an access                                      Performed once if the core had started it, else never, result discarded, lost bit set (see `Register access protocol`_).
+TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost.
 Core reset during a TAP access                                  Request raised before the release is reported lost, not performed.
+TAP reset and core reset together                               Bridge as at power-up, no report kept, no access after the resets (see `Resets`_).
 Functional request while the collar is in test mode             Not accepted until the test has ended.
 Functional read just before the collar enters test mode         Completes normally, before any test access.
 1R1W functional read and write of one word in one cycle         Read returns the old value.

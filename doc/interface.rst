@@ -231,9 +231,10 @@ edge than that may or may not count that edge.
 * The resets are together when ``trst_n`` and ``rst_n`` are low at the same moment (in either order
   and with any overlap), or when one is asserted after fewer than 3 such edges. The bridge then
   starts as at power-up. No access is outstanding, no report is kept, and the next capture of
-  REG_ACCESS shows ready, error, rejected and lost all 0. The core performs no TAP access after the
-  resets. A report that outlived both resets at once would need a flop that neither reset clears,
-  and all control state is reset.
+  REG_ACCESS shows ready, error, rejected and lost all 0. The core starts no TAP access after the
+  later reset, and an access it started before that is performed at most once with its result
+  discarded. A report that outlived both resets at once would need a flop that neither reset
+  clears, and all control state is reset.
 * A Test-Logic-Reset through TMS is never together with a core reset. Inside a core reset it
   follows the start of that reset, so it keeps the report. An access outstanding at a core reset
   and dropped by Test-Logic-Reset before the core answers it is reported lost.

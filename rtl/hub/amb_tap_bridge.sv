@@ -3,25 +3,25 @@ module amb_tap_bridge
   import amb_pkg::*;
 (
     // TAP side
-    input  logic                    tck,
-    input  logic                    trst_n,
-    input  logic                    tap_reset,
-    input  logic                    access_capture,
-    input  logic                    access_update,
-    input  logic [TAP_ACCESS_W-1:0] access_shift,
+    input logic tck,
+    input logic trst_n,
+    input logic tap_reset,
+    input logic access_capture,
+    input logic access_update,
+    input logic [TAP_ACCESS_W-1:0] access_shift,
     output logic [TAP_ACCESS_W-1:0] access_capture_value,
     output logic [TAP_STATUS_W-1:0] status_capture_value,
     // Core side
-    input  logic                    clk,
-    input  logic                    rst_n,  // core reset, release already synchronized to clk
-    output logic                    tap_req,
-    output logic                    tap_write,
-    output logic [  APB_ADDR_W-1:0] tap_addr,
-    output logic [            31:0] tap_wdata,
-    input  logic                    tap_done,
-    input  logic [            31:0] tap_rdata,
-    input  logic                    tap_error,
-    input  logic [TAP_STATUS_W-1:0] status_word
+    input logic clk,
+    input logic rst_n,  // core reset, release already synchronized to clk
+    output logic tap_req,
+    output logic tap_write,
+    output logic [APB_ADDR_W-1:0] tap_addr,
+    output logic [31:0] tap_wdata,
+    input logic tap_done,
+    input logic [31:0] tap_rdata,
+    input logic tap_error,
+    input logic [TAP_STATUS_W-1:0] status_word
 );
 
   localparam int unsigned SyncStages = 2;
@@ -46,7 +46,10 @@ module amb_tap_bridge
   logic pending;
   logic start;
   logic outstanding;
-  logic issued;
+  logic [SyncStages-1:0] tap_warm;
+  logic update_start;
+  logic owed;
+  logic taken;
   logic dropped;
   logic lost_pending;
   logic rejected;
@@ -75,9 +78,9 @@ module amb_tap_bridge
   logic [31:0] ack_rdata;
 
   // RESETS
-  // The drop record outlives a TAP reset, so it is cleared by the core reset released on TCK.
-  // It re-arms from the outstanding access after a core reset, so only a TAP reset that falls
-  // inside a core reset can lose the report.
+  // The owed record is the copy of the TAP side's report that a TAP reset leaves alone, and the
+  // TAP side's own flops are the copy that a core reset leaves alone. Each copy rebuilds the other
+  // on the third TCK edge after its reset ends, so only resets closer than that lose the report.
   amb_rst_sync #(
       .STAGES(SyncStages)
   ) u_tck_core_reset (
@@ -101,7 +104,8 @@ module amb_tap_bridge
 
   assign start = access_update && access_shift[0];
   assign outstanding = pending || (link_state == LINK_REQUEST) || held;
-  assign dropped = issued && !pending && !held && (link_state == LINK_IDLE) && !start;
+  assign taken = access_capture && (held || lost_pending);
+  assign dropped = owed && !outstanding && !lost_pending && !access_capture && tap_warm[SyncStages-1];
 
   // Request, held result and start checks
   always_ff @(posedge tck or negedge trst_n) begin
@@ -114,9 +118,6 @@ module amb_tap_bridge
       held_error <= 1'b0;
       held_lost <= 1'b0;
       held_rdata <= '0;
-      access_write <= 1'b0;
-      access_addr <= '0;
-      access_wdata <= '0;
     end else if (tap_reset) begin
       link_state <= LINK_IDLE;
       req <= 1'b0;
@@ -133,9 +134,6 @@ module amb_tap_bridge
         rejected <= 1'b1;
       end else if (start) begin
         pending <= 1'b1;
-        access_write <= access_shift[1];
-        access_addr <= access_shift[2+:APB_ADDR_W];
-        access_wdata <= access_shift[18+:32];
       end
 
       unique case (link_state)
@@ -167,25 +165,53 @@ module amb_tap_bridge
     end
   end
 
-  // Drop record
-  // An access starts at the falling edge in Update-DR, where 1149.1 updates a data register, so a
-  // TAP reset right after that edge still finds the record. The record clears only when a capture
-  // takes the result or the lost report, because a later TAP reset clears lost_pending and the
-  // record has to set it again.
-  always_ff @(negedge tck or negedge tck_core_rst_n) begin
-    if (!tck_core_rst_n) begin
-      issued <= 1'b0;
-    end else if (access_capture && (held || lost_pending)) begin
-      issued <= 1'b0;
-    end else if (outstanding || start) begin
-      issued <= 1'b1;
+  // Access payload
+  // A TAP reset leaves the payload alone, because the core can still take a request that the reset
+  // dropped while it crosses the synchronizer, and must then perform the access that was issued.
+  always_ff @(posedge tck) begin
+    if (start && !outstanding) begin
+      access_write <= access_shift[1];
+      access_addr  <= access_shift[2+:APB_ADDR_W];
+      access_wdata <= access_shift[18+:32];
     end
   end
 
+  // Owed record
+  // An access starts at the falling edge in Update-DR, where 1149.1 updates a data register, so
+  // that edge is kept until the next rising edge, which a TAP reset in between cannot stop.
+  always_ff @(negedge tck or negedge tck_core_rst_n) begin
+    if (!tck_core_rst_n) begin
+      update_start <= 1'b0;
+    end else begin
+      update_start <= start;
+    end
+  end
+
+  // A capture takes the report at the rising edge that leaves Capture-DR, as the TAP side does.
+  always_ff @(posedge tck or negedge tck_core_rst_n) begin
+    if (!tck_core_rst_n) begin
+      owed <= 1'b0;
+    end else begin
+      owed <= (owed && !taken) || update_start || pending || (link_state == LINK_REQUEST)
+          || ((held || lost_pending) && !access_capture);
+    end
+  end
+
+  // The report is set again from the owed record only once trst_n has been high for the same
+  // number of edges, so that both reset orders need the same separation.
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tap_warm <= '0;
+    end else begin
+      tap_warm <= {tap_warm[SyncStages-2:0], 1'b1};
+    end
+  end
+
+  // Test-Logic-Reset keeps this flop, so it records its own drop and needs no owed record.
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       lost_pending <= 1'b0;
-    end else if (dropped) begin
+    end else if (dropped || (tap_reset && outstanding)) begin
       lost_pending <= 1'b1;
     end else if (access_capture) begin
       lost_pending <= 1'b0;
@@ -355,8 +381,7 @@ module amb_tap_bridge
   assert property (@(posedge clk) disable iff (!rst_n) ack && req_core |=> ack);
 
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tap_req && !tap_done |=> tap_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) tap_req && !tap_done |=> tap_req && $stable(
       tap_write
   ) && $stable(
       tap_addr
@@ -369,6 +394,30 @@ module amb_tap_bridge
 
   a_no_access_while_acknowledged :
   assert property (@(posedge clk) disable iff (!rst_n) !(tap_req && ack));
+
+  a_payload_only_at_start :
+  assert property (@(posedge tck) !(start && !outstanding) |=> $stable(
+      access_write
+  ) && $stable(
+      access_addr
+  ) && $stable(
+      access_wdata
+  ));
+
+  // The owed record is written on the third edge after a core reset, so the check starts after it.
+  a_report_owed :
+  assert property (@(posedge tck) disable iff (!trst_n || !tck_core_rst_n) $past(
+      tck_core_rst_n
+  ) && (outstanding || lost_pending) |-> owed);
+
+  a_capture_takes_report :
+  assert property (@(posedge tck) disable iff (!trst_n || !tck_core_rst_n)
+      taken && !pending && (link_state != LINK_REQUEST) |=> !owed && !lost_pending);
+
+  a_report_after_settle :
+  assert property (@(posedge tck) disable iff (!trst_n) !lost_pending ##1 lost_pending |-> $past(
+      tap_reset || tap_warm[SyncStages-1]
+  ));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -556,6 +556,23 @@ module tb_access
     end
   end
 
+  // TAP ACCESS MONITOR
+  // Every access the bridge hands to the register file, with its payload
+  typedef struct packed {
+    logic write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+  } tap_access_t;
+
+  tap_access_t tap_started[$];
+  logic tap_req_before = 1'b0;
+
+  always @(negedge clk) begin
+    if (core_rst_n && tap_req && !tap_req_before)
+      tap_started.push_back(tap_access_t'({tap_write, tap_addr, tap_wdata}));
+    tap_req_before = core_rst_n && tap_req;
+  end
+
   // CHECKING
   task automatic check(input logic condition, input string what);
     checks++;
@@ -1698,6 +1715,283 @@ module tb_access
     end
   endtask
 
+  // Capture-DR from Run-Test/Idle, stopped at the falling edge there
+  task automatic tap_to_capture_falling();
+    logic unused;
+    tap_step(1'b1, 1'b0, unused);
+    tap_step(1'b0, 1'b0, unused);
+  endtask
+
+  // trst_n pulse with TCK stopped low, released half a period before the next rising edge
+  task automatic trst_pulse();
+    #(TckHalf / 4);
+    trst_n = 1'b0;
+    #(TckHalf / 4);
+    trst_n = 1'b1;
+  endtask
+
+  task automatic tap_edges(input int edges);
+    logic unused;
+    for (int i = 0; i < edges; i++) tap_step(1'b0, 1'b0, unused);
+  endtask
+
+  // Core reset pin with TCK stopped low; the release also comes before the next TCK edge
+  task automatic core_reset_pin();
+    #(TckHalf / 4);
+    rst_n = 1'b0;
+    fifo_queue.delete();
+    #(TckHalf / 4);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic expect_capture(input logic lost, input string what);
+    logic [63:0] value;
+    tap_select(IR_REG_ACCESS);
+    tap_poll(value);
+    check(value[CapLost] == lost && !value[CapReady] && !value[CapError] && !value[CapRejected],
+          $sformatf("%s: capture %h, expected lost %0b alone", what, value[3:0], lost));
+    tap_poll(value);
+    check(value[3:0] == 4'h0, $sformatf("%s: second capture %h", what, value[3:0]));
+  endtask
+
+  // Slow collar window read from the TAP, under way at the core
+  task automatic slow_read_at_core();
+    logic [63:0] value;
+    collar_delay = 600;
+    tap_select(IR_REG_ACCESS);
+    count_before = collar_requests;
+    tap_scan(1'b1, 1'b0, REG_COLLAR_WINDOW + 16'd24, '0, value);
+    tap_idle(3);
+    check(collar_requests == count_before + 1, "slow read at the core");
+  endtask
+
+  task automatic test_tap_capture_reset();
+    logic [63:0] value;
+    $display("-- TAP reset in Capture-DR");
+    // Result held, trst_n in the second half of Capture-DR: no capture happened
+    tap_select(IR_REG_ACCESS);
+    tap_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h66, value);
+    tap_idle(8);
+    check(u_bridge.held, "result held before the capture");
+    tap_to_capture_falling();
+    trst_pulse();
+    tap_edges(2);
+    expect_capture(1'b1, "trst_n before the capture edge drops the held result");
+    apb_expect(REG_HAMMER_COUNT, 32'h66, "write held at the reset performed once");
+
+    // Result held, trst_n just after the capture edge: the capture took it
+    tap_select(IR_REG_ACCESS);
+    tap_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h67, value);
+    tap_idle(8);
+    tap_to_capture_falling();
+    tap_step(1'b0, 1'b0, value[0]);
+    trst_pulse();
+    tap_edges(2);
+    expect_capture(1'b0, "trst_n after the capture edge");
+
+    // Lost report pending, trst_n in the second half of Capture-DR
+    slow_read_at_core();
+    tap_logic_reset();
+    tap_select(IR_REG_ACCESS);
+    tap_to_capture_falling();
+    trst_pulse();
+    tap_edges(2);
+    expect_capture(1'b1, "trst_n before the capture edge keeps the lost report");
+    wait (!collar_busy);
+    collar_delay = 12;
+  endtask
+
+  // Lost report over resets of both domains, one after the other or together
+  task automatic test_tap_reset_combinations();
+    $display("-- TAP lost report over resets of both domains");
+    // Test-Logic-Reset drop, core reset alone, then trst_n
+    slow_read_at_core();
+    tap_logic_reset();
+    core_reset_pin();
+    tap_edges(3);
+    trst_pulse();
+    tap_edges(2);
+    expect_capture(1'b1, "Test-Logic-Reset, core reset, trst_n");
+
+    // trst_n drop, then resets alternating three edges apart
+    slow_read_at_core();
+    trst_pulse();
+    for (int i = 0; i < 2; i++) begin
+      tap_edges(3);
+      core_reset_pin();
+      tap_edges(3);
+      trst_pulse();
+    end
+    tap_edges(2);
+    expect_capture(1'b1, "trst_n and core resets alternating three edges apart");
+
+    // Test-Logic-Reset inside a core reset
+    slow_read_at_core();
+    rst_n = 1'b0;
+    tap_logic_reset();
+    rst_n = 1'b1;
+    tap_edges(3);
+    expect_capture(1'b1, "Test-Logic-Reset inside a core reset");
+
+    // Separation of two and three edges, in both orders
+    for (int edges = 2; edges <= 3; edges++) begin
+      string gap;
+      gap = $sformatf("%0d edges apart", edges);
+
+      slow_read_at_core();
+      trst_pulse();
+      tap_edges(edges);
+      count_before = collar_requests;
+      core_reset_pin();
+      tap_edges(4);
+      expect_capture(edges >= 3, {"trst_n then core reset ", gap});
+      check(collar_requests == count_before, {"no access after trst_n then core reset ", gap});
+
+      slow_read_at_core();
+      tap_logic_reset();
+      core_reset_pin();
+      tap_edges(edges);
+      trst_pulse();
+      tap_edges(2);
+      expect_capture(edges >= 3, {"report, core reset then trst_n ", gap});
+
+      slow_read_at_core();
+      count_before = collar_requests;
+      core_reset_pin();
+      tap_edges(edges);
+      trst_pulse();
+      tap_edges(2);
+      expect_capture(edges >= 3, {"access at a core reset, then trst_n ", gap});
+      wait_clk(40);
+      check(collar_requests == count_before, {"no access after core reset then trst_n ", gap});
+    end
+
+    // Together: overlapping in both orders
+    for (int order = 0; order < 2; order++) begin
+      slow_read_at_core();
+      count_before = collar_requests;
+      if (order == 0) begin
+        trst_n = 1'b0;
+        #(TckHalf / 4);
+        rst_n = 1'b0;
+        #(TckHalf / 4);
+        trst_n = 1'b1;
+        rst_n  = 1'b1;
+      end else begin
+        rst_n = 1'b0;
+        #(TckHalf / 4);
+        trst_n = 1'b0;
+        #(TckHalf / 4);
+        trst_n = 1'b1;
+        #(TckHalf / 4);
+        rst_n = 1'b1;
+      end
+      tap_edges(4);
+      expect_capture(1'b0, $sformatf("trst_n and core reset together, order %0d", order));
+      wait_clk(40);
+      check(collar_requests == count_before, "no access after resets together");
+    end
+    collar_delay = 12;
+    tap_read_expect(REG_ID, IdValue, "TAP read after the reset combinations");
+  endtask
+
+  // trst_n around the core's start of a TAP POP or write. The request rises at the second rising
+  // TCK edge after the Update-DR falling edge; the sweep runs from one cycle before it to four after.
+  task automatic test_tap_reset_started();
+    logic [31:0] rdata;
+    logic error;
+    int alone;
+    int started_before;
+    int apb_waits;
+    logic [31:0] hammer;
+    logic [31:0] written;
+    logic performed;
+    tap_access_t issued;
+    int offset;
+    logic unused;
+    $display("-- trst_n around the core's start of a TAP access");
+    apb_transfer(1'b0, REG_ID, '0, 4'h0, rdata, error);
+    alone = last_waits;
+    for (int kind = 0; kind < 2; kind++) begin
+      string outcomes;
+      string name;
+      outcomes = "";
+      if (kind == 0) name = "POP";
+      else name = "write";
+      for (int step = -4; step <= 16; step++) begin
+        string what;
+        offset = step * 2 * int'(ClkHalf) / 4;
+        what   = $sformatf("trst_n %0d ps after the request edge, %s", offset, name);
+        fifo_queue.delete();
+        for (int n = 0; n < 2; n++) fifo_queue.push_back(make_record(n));
+        count_before = pops_seen;
+        apb_read(REG_HAMMER_COUNT, hammer);
+        written = 32'h0700 + 32'(step + 8);
+        issued  = kind == 0 ? {1'b1, REG_FIFO_POP, 32'h0} : {1'b1, REG_HAMMER_COUNT, written};
+        tap_select(IR_REG_ACCESS);
+        started_before = tap_started.size();
+        tap_scan_to_update(1'b1, 1'b1, issued.addr, issued.wdata);
+        fork
+          begin
+            for (int i = 0; i < 4; i++) tap_step(1'b0, 1'b0, unused);
+          end
+          begin
+            #(int'(3 * TckHalf) + offset);
+            trst_n = 1'b0;
+            #500;
+            trst_n = 1'b1;
+          end
+          begin
+            #(3 * TckHalf + 8 * ClkHalf + 100);
+            apb_transfer(1'b0, REG_ID, '0, 4'h0, rdata, error);
+            apb_waits = last_waits;
+          end
+        join
+        wait_clk(20);
+        if (kind == 0) begin
+          performed = pops_seen != count_before;
+          check(pops_seen - count_before <= 1, {what, ": POP performed at most once"});
+        end else begin
+          apb_read(REG_HAMMER_COUNT, rdata);
+          performed = rdata == written;
+          check(rdata == written || rdata == hammer, {what, ": HAMMER_COUNT old or written"});
+        end
+        check(tap_started.size() - started_before == int'(performed), $sformatf(
+              "%s: %0d accesses at the register file, performed %0b",
+              what,
+              tap_started.size() - started_before,
+              performed
+              ));
+        for (int i = started_before; i < tap_started.size(); i++) begin
+          check(tap_started[i] == issued, $sformatf(
+                "%s: core performed write %0b at %h data %h, issued %h",
+                what,
+                tap_started[i].write,
+                tap_started[i].addr,
+                tap_started[i].wdata,
+                issued.addr
+                ));
+        end
+        if (step < 0) check(!performed, {what, ": reset before the start, access performed"});
+        if (step > 8) check(performed, {what, ": reset after the start, access not performed"});
+        if (performed) begin
+          check(
+              apb_waits > alone && apb_waits <= alone + 3, $sformatf(
+              "%s: APB read waited %0d behind the started access, alone %0d", what, apb_waits, alone
+              ));
+        end else begin
+          check(apb_waits == alone, $sformatf(
+                "%s: APB read waited %0d with no TAP access, alone %0d", what, apb_waits, alone));
+        end
+        expect_capture(1'b1, what);
+        outcomes = {outcomes, performed ? "P" : "-"};
+      end
+      $display("%s performed (P) by quarter-cycle step of trst_n from -1 to 4 cycles: %s", name,
+               outcomes);
+    end
+    fifo_queue.delete();
+  endtask
+
   task automatic test_online();
     logic [31:0] value;
     logic [MAX_COLLARS-1:0] present;
@@ -2012,6 +2306,9 @@ module tb_access
     test_tap_reset_mid_access();
     test_core_reset_mid_access();
     test_reset_parity();
+    test_tap_capture_reset();
+    test_tap_reset_combinations();
+    test_tap_reset_started();
     test_powerup_load();
     test_same_cycle();
     check(tdo_enable_errors == 0, $sformatf("tdo_en wrong on %0d shift edges", tdo_enable_errors));
@@ -2027,7 +2324,7 @@ module tb_access
   end
 
   initial begin
-    #(500_000_000);
+    #(1_000_000_000);
     $display("FAIL tb_access build %0d: timeout", BUILD);
     $finish;
   end

@@ -147,6 +147,13 @@ package amb_tb_pkg;
     logic [49:0] raw;
   } amb_tap_cap_t;
 
+  // Where a trst_n pulse falls in one TCK cycle
+  typedef enum {
+    TRST_HIGH_HALF,
+    TRST_LOW_HALF,
+    TRST_ACROSS_RISE
+  } amb_trst_phase_e;
+
   class amb_tap_driver;
     virtual amb_tb_if vif;
     amb_tap_rest_e state = TAP_TLR;
@@ -204,6 +211,71 @@ package amb_tb_pkg;
       state = TAP_TLR;
       ir = IR_IDCODE;
     endfunction
+
+    // A trst_n pulse in the TCK cycle that the last rising edge began: in its high half, between
+    // its falling edge and the next rising edge, or low across that rising edge. TMS is high from
+    // the pulse on, so a late release still leaves the controller in Test-Logic-Reset. The caller
+    // comes straight from a rising edge.
+    task automatic trst_in_cycle(input amb_trst_phase_e phase);
+      case (phase)
+        TRST_HIGH_HALF: #1000;
+        TRST_LOW_HALF: begin
+          @(negedge vif.tck);
+          #1000;
+        end
+        default: begin
+          @(negedge vif.tck);
+          #(vif.tck_half_ps - 3000);
+        end
+      endcase
+      vif.tms = 1'b1;
+      vif.trst_n = 1'b0;
+      if (phase == TRST_ACROSS_RISE) begin
+        @(posedge vif.tck);
+        #2000;
+      end else begin
+        #(vif.tck_half_ps - 5000);
+      end
+      vif.trst_n = 1'b1;
+      note_reset();
+    endtask
+
+    // trst_n at any moment; TMS stays high until the controller is driven again
+    function void trst_low();
+      vif.tms = 1'b1;
+      vif.trst_n = 1'b0;
+    endfunction
+
+    function void trst_high();
+      vif.trst_n = 1'b1;
+      note_reset();
+    endfunction
+
+    // From Run-Test/Idle, Update or Test-Logic-Reset into Capture-DR; returns just after the
+    // rising edge that entered it
+    task automatic to_capture_dr();
+      to_select_dr();
+      step(1'b0);
+    endtask
+
+    // Rising TCK edges with TMS low, from Test-Logic-Reset, Run-Test/Idle or Update; ends in
+    // Run-Test/Idle just after the last edge
+    task automatic idle_edges(input int unsigned edges);
+      repeat (edges) step(1'b0);
+      if (edges != 0) state = TAP_RTI;
+    endtask
+
+    // Stretches one low half of the free-running TCK by ps, so every later TCK edge moves by ps
+    // against clk
+    task automatic tck_stretch(input int unsigned ps);
+      int unsigned half = vif.tck_half_ps;
+      @(posedge vif.tck);
+      #(half / 2);
+      vif.tck_half_ps = half + ps;
+      @(negedge vif.tck);
+      #1;
+      vif.tck_half_ps = half;
+    endtask
 
     task automatic to_select_dr();
       case (state)

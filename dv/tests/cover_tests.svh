@@ -291,10 +291,13 @@ endclass
 // TAP RESET WITH A TAP ACCESS OUTSTANDING AT THE CORE (DR-03)
 // A POP, a write and a collar window read started from the TAP are dropped by trst_n from 0 to 32
 // cycles after the start, every cycle from 12 to 24, and by Test-Logic-Reset through TMS from the
-// Update-DR of the start, with and without an APB window read ahead that makes the core take the
-// TAP access later. The APB transfer presented in the first cycle after each reset waits when the
-// core is still taking the dropped access, which shows that the access was outstanding at the core
-// when the reset came, and each reset must find it so at least once.
+// Update-DR of the start, with and without an APB window read ahead. A trst_n asserted before the
+// second rising TCK edge after the Update-DR falling edge comes before the start, and the access is
+// never performed. One asserted more than 2 cycles after that edge, and every Test-Logic-Reset,
+// comes after it, and the access is performed once. In between it is one or the other, and an APB
+// transfer that waits shows that it was started. The APB transfer presented in the first cycle
+// after each reset waits at most 2 cycles plus the wait states of the dropped access, and each
+// reset must find the dropped access in progress at least once.
 class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
   typedef enum {
     KIND_POP,
@@ -306,10 +309,52 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
   localparam int unsigned DRAIN = 300;  // cycles for the dropped handshake to end
   localparam int AHEAD_NONE = -1;
 
+  typedef enum {
+    OUTCOME_NEVER,
+    OUTCOME_ONCE,
+    OUTCOME_EITHER
+  } outcome_e;
+
   logic [15:0] state_regs[$];
   int unsigned idle_wait[2];  // read, write: APB wait with no TAP access in progress
+  int unsigned window_wait;  // APB wait of a collar window read alone
   int unsigned witnessed[2][kind_e];  // trst_n, TMS: trials that found the access in progress
+  int unsigned outcomes[outcome_e];  // trst_n trials by stated outcome
   int unsigned trial_no = 0;
+  longint unsigned clk_ps = 0;
+
+  // Wait states of the dropped access if it came from the APB
+  function int unsigned access_waits(input kind_e kind);
+    return kind == KIND_WINDOW ? window_wait - idle_wait[0] + 1 : 1;
+  endfunction
+
+  // Clock period and the APB wait of a window read alone (the most of four)
+  task automatic measure_alone();
+    longint unsigned edge_time;
+    logic [31:0] rdata;
+    bit err;
+    int unsigned waited;
+    @(posedge env.vif.clk);
+    edge_time = $time;
+    @(posedge env.vif.clk);
+    clk_ps = $time - edge_time;
+    window_wait = 0;
+    repeat (4) begin
+      apb_timed(1'b0, target(KIND_WINDOW), '0, rdata, err, waited);
+      check(!err, "APB collar window read answered PSLVERR");
+      if (waited > window_wait) window_wait = waited;
+    end
+  endtask
+
+  // What the specification states for a trst_n asserted at reset_time, for an access whose
+  // Update-DR falling edge was at start_time
+  function outcome_e stated_outcome(input longint unsigned start_time,
+                                    input longint unsigned reset_time);
+    longint unsigned second_rise = start_time + 3 * longint'(env.vif.tck_half_ps);
+    if (reset_time < second_rise) return OUTCOME_NEVER;
+    if (reset_time > second_rise + 2 * clk_ps) return OUTCOME_ONCE;
+    return OUTCOME_EITHER;
+  endfunction
 
   function logic [15:0] target(input kind_e kind);
     case (kind)
@@ -374,6 +419,8 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     bit performed = 1'b0;
     int unsigned waited = 0;
     int unsigned gone;
+    longint unsigned start_time;
+    outcome_e outcome = OUTCOME_ONCE;
     amb_tap_cap_t prior;
     amb_tap_cap_t cap;
 
@@ -415,11 +462,14 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
       join
     end else begin
       @(negedge env.vif.tck);  // the access starts; Run-Test/Idle next
+      start_time = $time;
       env.vif.tms = 1'b0;
       repeat (offset) @(negedge env.vif.clk);
       #100;
       env.vif.tms = 1'b1;
       env.vif.trst_n = 1'b0;
+      outcome = stated_outcome(start_time, $time);
+      outcomes[outcome]++;
       repeat (TRST_LOW - 1) @(negedge env.vif.clk);
       fork
         begin
@@ -432,6 +482,13 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     end
     in_progress = waited > idle_wait[apb_write];
     if (in_progress) witnessed[by_tms][kind]++;
+    check(waited <= idle_wait[apb_write] + 2 + access_waits(kind), $sformatf(
+          "%s: APB transfer after the reset waited %0d cycles, %0d alone, bound %0d more", what,
+          waited, idle_wait[apb_write], 2 + access_waits(kind)));
+    if (outcome == OUTCOME_NEVER)
+      check(!in_progress, $sformatf(
+            "%s: access never started, but the APB transfer after it waited %0d cycles, %0d alone",
+            what, waited, idle_wait[apb_write]));
     wait_clk(DRAIN);
 
     // The first scan after the reset shows the loss and starts the next access
@@ -471,10 +528,24 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
               state_after[k], expected_value));
       end
     end
+    // The stated outcome; between the bounds a wait at the APB shows the start
+    if (kind != KIND_WINDOW) begin
+      case (outcome)
+        OUTCOME_NEVER:
+        check(!performed, $sformatf("%s: access performed, but the reset came before the start",
+                                    what));
+        OUTCOME_ONCE:
+        check(performed, $sformatf("%s: access never performed, but the reset came after the start",
+                                   what));
+        default:
+        check(performed || !in_progress, $sformatf(
+              "%s: the APB transfer waited for the access, which was then never performed", what));
+      endcase
+    end
     popped = expected.size() - state_after[state_regs.size()-1][7:0];
     check_fifo(what);
-    info($sformatf("%s: APB wait %0d (idle %0d), in progress %0d, performed %0d", what, waited,
-                   idle_wait[apb_write], in_progress, performed));
+    info($sformatf("%s: APB wait %0d (idle %0d), in progress %0d, performed %0d, stated %s", what,
+                   waited, idle_wait[apb_write], in_progress, performed, outcome.name()));
   endtask
 
   virtual task run();
@@ -498,6 +569,7 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     check(idle_wait[0] == idle_wait[1], $sformatf(
           "APB read and write of local registers wait %0d and %0d cycles", idle_wait[0],
           idle_wait[1]));
+    measure_alone();
 
     foreach (offsets[o]) foreach (kinds[k]) trial(1'b0, offsets[o], kinds[k]);
     foreach (ahead[a]) foreach (kinds[k]) trial(1'b1, ahead[a], kinds[k]);
@@ -511,6 +583,12 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
       foreach (witnessed[r][k]) total += witnessed[r][k];
       check(total > 0, {"no ", reset_name,
                         " trial found the dropped access in progress at the core"});
+    end
+    foreach (outcomes[o]) info($sformatf("%0d trst_n trials with the stated outcome %s",
+                                          outcomes[o], o.name()));
+    for (outcome_e o = o.first(); ; o = o.next()) begin
+      check(outcomes.exists(o), {"no trst_n trial with the stated outcome ", o.name()});
+      if (o == o.last()) break;
     end
   endtask
 endclass

@@ -16,6 +16,7 @@ package amb_tests_pkg;
   `include "fuse_tests.svh"
 `ifdef AMB_MARCH_TESTS
   `include "cover_tests.svh"
+  `include "tap_reset_tests.svh"
 `endif
 
 endpackage

@@ -594,8 +594,10 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
 endclass
 
 // TWO TAP RESETS BEFORE THE FIRST CAPTURE
-// The first reset drops a TAP write, the second comes after the dropped handshake has ended. The
-// lost bit reports a drop since the last capture, so the capture after both resets shows it.
+// The first reset drops a TAP write after the core started it (trst_n 20 cycles after the
+// Update-DR, or Test-Logic-Reset), so the write is performed once. The second comes after the
+// dropped handshake has ended. The lost bit reports a drop since the last capture, so the capture
+// after both resets shows it.
 class amb_test_tap_reset_twice extends amb_test_tap_reset_outstanding;
   task automatic trst_after_start(input int unsigned offset);
     @(negedge env.vif.tck);  // the access starts; Run-Test/Idle next
@@ -635,8 +637,9 @@ class amb_test_tap_reset_twice extends amb_test_tap_reset_outstanding;
         check(cap.lost && !cap.ready && !cap.rejected && !cap.error, $sformatf(
               "%s: first capture shows 0x%013h, expected lost from the first reset", what,
               cap.raw));
+        // Both first resets come after the core started the write, so it is performed once
         reg_read(REG_HAMMER_COUNT, now);
-        check(now == value || now == written, $sformatf(
+        check(now == written, $sformatf(
               "%s: HAMMER_COUNT 0x%0h from 0x%0h, TAP write of 0x%0h", what, now, value, written));
         reg_expect(REG_ID, ID_VALUE, '1, VIA_TAP, $sformatf("after %s", what));
         check(!last_cap.lost, $sformatf("%s: the TAP read after the first capture shows lost",

@@ -110,6 +110,22 @@ class amb_tap_reset_test extends amb_test_tap_reset_outstanding;
     if (fifo_loaded && popped < expected.size()) check_fifo(what);
   endtask
 
+  // Every record left in the FIFO, in order, against the bookkeeping
+  task automatic drain_and_check(input string what);
+    amb_fail_t drained[$];
+    if (!fifo_loaded) return;
+    fifo_drain(drained);
+    check(drained.size() == expected.size() - popped, $sformatf(
+          "%s: %0d records drained, expected %0d", what, drained.size(),
+          expected.size() - popped));
+    foreach (drained[i]) begin
+      if (popped + i >= expected.size()) break;
+      check(drained[i] == expected[popped+i], $sformatf(
+            "%s: record %0d drained %s, expected %s", what, popped + i, rec_text(drained[i]),
+            rec_text(expected[popped+i])));
+    end
+  endtask
+
   // Start an access from the TAP and leave the controller in Run-Test/Idle. The core sees the
   // request from the falling TCK edge in Update-DR, which this task passes.
   task automatic start(input kind_e kind, input logic [31:0] value, input string what);
@@ -198,6 +214,7 @@ class amb_test_tap_capture_reset extends amb_tap_reset_test;
       trial(HOLD_REPORT, phases[p], KIND_POP);
       trial(HOLD_REPORT, phases[p], KIND_WRITE);
     end
+    drain_and_check("at the end");
   endtask
 endclass
 
@@ -467,6 +484,7 @@ class amb_test_tap_reset_started extends amb_tap_reset_test;
       check(outcomes.exists(o), {"no trial with the stated outcome ", o.name()});
       if (o == o.last()) break;
     end
+    drain_and_check("at the end");
   endtask
 endclass
 

@@ -402,9 +402,11 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
   endtask
 
   // One access started from the TAP and dropped by a TAP reset. For trst_n, offset is the
-  // number of cycles from the start to the reset; for Test-Logic-Reset it is the cycle of the
-  // APB window read ahead, or AHEAD_NONE.
-  task automatic trial(input bit by_tms, input int offset, input kind_e kind);
+  // number of cycles from the start to the reset, or at_ps the time from the start when it is not
+  // negative; for Test-Logic-Reset offset is the cycle of the APB window read ahead, or
+  // AHEAD_NONE.
+  task automatic trial(input bit by_tms, input int offset, input kind_e kind,
+                       input int at_ps = -1);
     string what;
     logic [31:0] state_before[$];
     logic [31:0] state_after[$];
@@ -427,6 +429,7 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     trial_no++;
     if (by_tms)
       what = $sformatf("Test-Logic-Reset on a TAP %s, APB ahead at %0d", kind.name(), offset);
+    else if (at_ps >= 0) what = $sformatf("trst_n %0d ps into a TAP %s", at_ps, kind.name());
     else what = $sformatf("trst_n %0d cycles into a TAP %s", offset, kind.name());
     hammer_new = 32'h0200 + 32'(trial_no);
     walk_new = 32'(trial_no % 64);
@@ -464,8 +467,12 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
       @(negedge env.vif.tck);  // the access starts; Run-Test/Idle next
       start_time = $time;
       env.vif.tms = 1'b0;
-      repeat (offset) @(negedge env.vif.clk);
-      #100;
+      if (at_ps >= 0) begin
+        #(at_ps);
+      end else begin
+        repeat (offset) @(negedge env.vif.clk);
+        #100;
+      end
       env.vif.tms = 1'b1;
       env.vif.trst_n = 1'b0;
       outcome = stated_outcome(start_time, $time);

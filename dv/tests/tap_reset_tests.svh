@@ -182,6 +182,7 @@ class amb_test_tap_capture_reset extends amb_tap_reset_test;
     string what;
     logic [31:0] value;
     trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);  // a new TCK phase against clk
     value = 32'h0500 + 32'(trials);
     what = $sformatf("trst_n %s of Capture-DR, %s of a TAP %s", phase.name(), hold.name(),
                      kind.name());
@@ -294,6 +295,7 @@ class amb_test_tap_reset_sequence extends amb_tap_reset_test;
     string what;
     logic [31:0] value;
     trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);  // a new TCK phase against clk
     value = 32'h0800 + 32'(trials);
     what = $sformatf("TAP %s, then %s", kind.name(), steps_text(steps, gaps));
     if (steps[0] == STEP_TLR || steps[0] == STEP_TRST) hold_result(kind, value, what);
@@ -425,6 +427,7 @@ class amb_test_tap_reset_both extends amb_tap_reset_test;
     string what;
     logic [31:0] value;
     trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);  // a new TCK phase against clk
     value = 32'h0900 + 32'(trials);
     what = $sformatf("%s, %0d edges apart, with %s of a TAP %s", order.name(), edges, hold.name(),
                      kind.name());
@@ -465,17 +468,26 @@ endclass
 // TRST_N AROUND THE START OF A TAP ACCESS AT THE CORE (D4)
 // trst_n 15 and 16 cycles after the Update-DR of a TAP POP or write, at nine phases of TCK
 // against clk, and early and late enough that the outcome is fixed (0 and 13 cycles never, 17 and
-// 32 once), each with an APB transfer presented in the first cycle after the pulse. The trial of
-// tap_reset_outstanding checks the outcome, the lost report and the APB wait.
+// 32 once, 100 ps inside either bound), each with an APB transfer presented in the first cycle
+// after the pulse. The trial of tap_reset_outstanding checks the outcome, the lost report and the
+// APB wait.
 class amb_test_tap_reset_started extends amb_tap_reset_test;
   localparam int unsigned PHASES = 9;
 
   virtual task run();
     kind_e kinds[2] = '{KIND_POP, KIND_WRITE};
     int offsets[6] = '{0, 13, 15, 16, 17, 32};
+    int second_rise;
     setup(1'b1);
+    second_rise = 3 * int'(env.vif.tck_half_ps);
     for (int unsigned p = 0; p < PHASES; p++) begin
       foreach (offsets[o]) foreach (kinds[k]) trial(1'b0, offsets[o], kinds[k]);
+
+      // Just inside each stated bound
+      foreach (kinds[k]) begin
+        trial(1'b0, 0, kinds[k], second_rise - 100);
+        trial(1'b0, 0, kinds[k], second_rise + 2 * int'(clk_ps) + 100);
+      end
       env.tap.tck_stretch(int'(clk_ps) / PHASES);
     end
     foreach (outcomes[o]) info($sformatf("%0d trials with the stated outcome %s", outcomes[o],

@@ -182,11 +182,11 @@ Test                                             What it checks
 ``cover_orders``                                 every order up and down, complement row-fast and column-fast, raw and repaired, every collar
 ``cover_analysis``                               scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)
 ``tap_reset_outstanding`` (builds 0, 1)          TAP POP, write and window read dropped by trst_n or Test-Logic-Reset at the core, lost, never or once as stated
-``tap_reset_twice`` (build 1)                    a dropped access still reported lost after a second TAP reset before the first capture
+``tap_reset_twice`` (build 1)                    a write dropped after its start performed once, still reported lost after a second TAP reset before the first capture
 ``tap_capture_reset``                            trst_n in either half of Capture-DR and across its last edge: held result dropped, report kept, core unchanged
 ``tap_reset_sequence``                           TAP and core resets 3 TCK edges apart in several orders, Test-Logic-Reset in and next to a core reset: lost kept
 ``tap_reset_both``                               trst_n and rst_n overlapping in every order or under 3 TCK edges apart: nothing reported, no access after, fresh access
-``tap_reset_started`` (builds 0, 1)              trst_n 0 to 32 cycles after a TAP POP or write at nine TCK phases: never, once or either as stated, APB wait bound
+``tap_reset_started`` (builds 0, 1)              trst_n 0 to 32 cycles and at both stated bounds after a TAP POP or write, nine TCK phases: outcome as stated, APB wait
 ===============================================  =========================================================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:

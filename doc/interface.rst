@@ -196,9 +196,10 @@ after a core reset alone:
 * Every register, the FIFO and its overflow count, the interrupt state, the scheduler, the program
   store and every collar return to their reset values. ``irq``, ``keyon_done`` and ``keyon_pass``
   are low. Any run, key-on test or diagnostic stall ends without a result.
-* The TAP controller, its IR and any scan in progress are not affected. A TAP register access that
-  was outstanding is answered as lost (see `Register access protocol`_). The STATUS data register
-  shows bit 31 low.
+* The TAP controller, its IR and any scan in progress are not affected. A TAP register access
+  whose request was at the core is answered as lost (see `Register access protocol`_). A result
+  that the TAP side already holds is kept and captured as usual, with lost 0, because the access
+  was performed. The STATUS data register shows bit 31 low.
 * After the core leaves reset the fuse load runs (see `Power-up load`_), and the key-on strap is
   sampled (see `Key-on test`_). When ``keyon_req`` is low, functional ``ready`` rises when the load
   ends. With a blank fuse array answering reads with a latency of 4 cycles, that is no later than 16
@@ -227,7 +228,8 @@ edge than that may or may not count that edge.
 
 * The resets are one after the other when at least 3 such edges separate them. The lost report of
   REG_ACCESS then survives both, and it survives any number of resets of either domain, in any
-  order, that follow each other this way.
+  order, that follow each other this way. Two resets of the same domain keep the report however
+  close they are, so the count applies only between a TAP reset and a core reset.
 * The resets are together when ``trst_n`` and ``rst_n`` are low at the same moment (in either order
   and with any overlap), or when one is asserted after fewer than 3 such edges. The bridge then
   starts as at power-up. No access is outstanding, no report is kept, and the next capture of
@@ -600,7 +602,8 @@ ready set.
 Reject and lost:
 
 * A start while an access is outstanding is rejected. The outstanding access is not affected, and
-  the next capture shows rejected and error.
+  the next capture shows rejected and error. A TAP reset clears the rejected flag, and a core reset
+  alone leaves it.
 * A TAP reset (``trst_n`` low at any moment, or Test-Logic-Reset) drops the outstanding access,
   including a result that was held and not yet captured, and the next capture shows lost 1 and
   ready 0. A report that was pending at the TAP reset stays pending. A TAP reset with no access
@@ -633,8 +636,11 @@ on and no earlier TAP access is still at the core:
 * A TAP reset between these two bounds has one of the two outcomes, never both, and the access is
   never performed twice.
 
-The start is visible on the APB. The core takes the request no later than 4 clk cycles after that
-rising edge, and an APB transfer presented after that and before the TAP access ends waits for it.
+The core takes the request whatever the register file is doing, so an APB transfer already in
+progress delays the TAP access but not its start, and these bounds hold with it. The start is
+visible on the APB. The core takes the request no later than 4 clk cycles after that rising edge,
+and an APB transfer presented after that and before the TAP access ends waits for it. An APB
+transfer never waits for a TAP access that the core has not started.
 The TAP access has the wait states that the same transfer would have from the APB. The waiting APB
 transfer then completes at most 2 cycles plus those wait states later than it would alone, which is
 3 cycles behind a POP or a write of a local register.

@@ -46,6 +46,7 @@ unit testbench under ``dv/unit``, and the formal proofs by their task in ``dv/fo
      - Four-phase request and acknowledge. The core acts only on a request rise seen after its own
        reset. A TAP reset drops the request and reports it lost.
      - ``reset_domains``, ``reset_first_cycle``, ``tap_reset_outstanding``, ``tap_reset_twice``,
+       ``tap_capture_reset``, ``tap_reset_sequence``, ``tap_reset_both``, ``tap_reset_started``,
        ``tb_access`` unit bench
    * - DR-04
      - A 65,536-word collar with spare rows has 65,568 raw words. A 16-bit generator wrapped onto the

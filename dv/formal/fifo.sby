@@ -1,11 +1,11 @@
 [tasks]
-tag
-intact
 delivered
+intact
+tag
+cover
 diag
 balance
 count
-cover
 
 [options]
 tag: mode prove

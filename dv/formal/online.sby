@@ -1,16 +1,16 @@
 [tasks]
-wait_sp1 wait
-wait_sp2 wait
-wait_dual1 wait
-read_sp1 read proved
-read_sp2 read bounded
-read_dual1 read bounded
 restore_sp1 restore proved
-restore_sp2 restore bounded
-restore_dual1 restore bounded
-cover_sp1 cover
+read_sp1 read proved
+read_dual1 read bounded
 cover_sp2 cover
 cover_dual1 cover
+cover_sp1 cover
+restore_dual1 restore bounded
+restore_sp2 restore bounded
+read_sp2 read bounded
+wait_sp2 wait
+wait_sp1 wait
+wait_dual1 wait
 
 [options]
 wait: mode prove

@@ -3,7 +3,12 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
-out=$(realpath -m "${BUILD_DIR:-$root/build}/formal")
+cd "$root" || exit 1
+# shellcheck source=dv/lib.sh
+. dv/lib.sh
+amb_build_dir
+amb_ccache
+out=$(realpath -m "$BUILD_DIR/formal")
 TIMEOUT=${FORMAL_TIMEOUT:-900}
 mkdir -p "$out"
 passed=0
@@ -34,45 +39,72 @@ option() {
   done | tail -n 1
 }
 
+# JOBS
+# Every proof and every SVA twin is one job, and JOBS of them run side by side; each writes its
+# result line to a file, and the lines are printed in the order of the jobs.
+jobs_max=${FORMAL_JOBS:-${JOBS:-2}}
+results=$out/results
+rm -rf "$results"
+mkdir -p "$results"
+items=()
+
 # PROOFS
 # A task passes only when SymbiYosys reports PASS. A timeout, an unknown status or a missing
-# summary is a failure.
-cd "$here" || exit 1
-sby_files=(*.sby)
-if [ ! -e "${sby_files[0]}" ]; then
+# summary is a failure. The tasks of the .sby files are taken in turn, one from each file, and
+# each file lists its longest tasks first, so that the two runners do not end on one long proof.
+proof() {
+  local sby=$1 task=$2
+  local name=${sby%.sby}
+  local log="$out/${name}_$task.log"
+  local args=(--prefix "$out/$name" -f "$sby")
+  [ "$task" = default ] || args+=("$task")
+  local start
+  start=$(date +%s)
+  (cd "$here" && timeout "$TIMEOUT" sby "${args[@]}") >"$log" 2>&1
+  local seconds=$(($(date +%s) - start))
+  local summary mode bound scope
+  summary=$(grep -E 'DONE \(' "$log" | tail -n 1)
+  mode=$(option "$here/$sby" "$task" mode)
+  bound=$(option "$here/$sby" "$task" depth)
+  case "$mode" in
+    prove) scope="unbounded" ;;
+    cover) scope="cover, depth ${bound:-?}" ;;
+    *) scope="bounded, depth ${bound:-?}" ;;
+  esac
+  if [[ "$summary" == *"DONE (PASS"* ]]; then
+    echo "PASS formal $name $task ($scope, ${seconds}s)"
+  else
+    echo "FAIL formal $name $task ($scope, ${seconds}s): ${summary:-no result} (log: $log)"
+  fi
+}
+
+sby_files=()
+for sby in "$here"/*.sby; do
+  [ -e "$sby" ] && sby_files+=("$(basename "$sby")")
+done
+if [ ${#sby_files[@]} -eq 0 ]; then
   result FAIL "formal: no .sby files in $here"
 fi
+declare -A task_lists
+longest=0
 for sby in "${sby_files[@]}"; do
-  [ -e "$sby" ] || continue
-  name=${sby%.sby}
-  tasks=$(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1}' "$sby")
+  tasks=$(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1}' "$here/$sby")
   [ -n "$tasks" ] || tasks=default
-  for task in $tasks; do
-    log="$out/${name}_$task.log"
-    args=(--prefix "$out/$name" -f "$sby")
-    [ "$task" = default ] || args+=("$task")
-    start=$(date +%s)
-    timeout "$TIMEOUT" sby "${args[@]}" >"$log" 2>&1
-    seconds=$(($(date +%s) - start))
-    summary=$(grep -E 'DONE \(' "$log" | tail -n 1)
-    mode=$(option "$sby" "$task" mode)
-    bound=$(option "$sby" "$task" depth)
-    case "$mode" in
-      prove) scope="unbounded" ;;
-      cover) scope="cover, depth ${bound:-?}" ;;
-      *) scope="bounded, depth ${bound:-?}" ;;
-    esac
-    if [[ "$summary" == *"DONE (PASS"* ]]; then
-      result PASS "formal $name $task ($scope, ${seconds}s)"
-    else
-      result FAIL "formal $name $task ($scope, ${seconds}s): ${summary:-no result} (log: $log)"
-    fi
+  task_lists[$sby]=$tasks
+  count=$(echo "$tasks" | wc -w)
+  [ "$count" -gt "$longest" ] && longest=$count
+done
+for ((i = 1; i <= longest; i++)); do
+  for sby in "${sby_files[@]}"; do
+    task=$(echo ${task_lists[$sby]} | cut -d' ' -f"$i")
+    [ -n "$task" ] && items+=("proof $sby $task")
   done
 done
 
 # SVA TWINS
 # The same properties as concurrent SVA, in Verilator on random traffic with the RTL's own
-# assertions on
+# assertions on. They compile through the compiler cache of the build folder, which serves
+# Verilator's run-time library after the first build.
 rtl=$root/rtl
 sva_run() {
   local label=$1
@@ -80,36 +112,56 @@ sva_run() {
   shift 2
   local dir="$out/sva_$label"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -Wno-fatal --top-module "$top" "$@" --build-jobs 2 \
+  if ! verilator --binary --timing --assert -Wno-fatal --top-module "$top" "$@" --build-jobs 1 \
     -Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
-    result FAIL "sva $label: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+    echo "FAIL sva $label: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     return
   fi
   "$dir/obj/tb" >"$dir/run.log" 2>&1
   if grep -q '^TEST PASSED' "$dir/run.log"; then
-    result PASS "sva $label: $(sed -n 's/^TEST PASSED [^:]*: //p' "$dir/run.log")"
+    echo "PASS sva $label: $(sed -n 's/^TEST PASSED [^:]*: //p' "$dir/run.log")"
   else
-    result FAIL "sva $label: $(grep -m1 -E '^TEST FAILED|%Error|Assertion' "$dir/run.log")"
+    echo "FAIL sva $label: $(grep -m1 -E '^TEST FAILED|%Error|Assertion' "$dir/run.log")"
   fi
 }
-
-fifo_sources=("$rtl/pkg/amb_pkg.sv" "$rtl/common/amb_ram_1r1w.sv" "$rtl/common/amb_skid.sv"
-  "$rtl/hub/amb_fail_fifo.sv" "$here/fifo/amb_fail_fifo_check.sv"
-  "$here/fifo/tb_amb_fail_fifo_sva.sv")
-for config in "3 4 1" "2 4 2" "16 8 3"; do
-  read -r collars depth seed <<<"$config"
+fifo_sva() {
+  local collars=$1 depth=$2 seed=$3
   sva_run "fifo_n${collars}_d$depth" tb_amb_fail_fifo_sva -GNUM_COLLARS="$collars" -GDEPTH="$depth" \
-    -GSEED="$seed" "${fifo_sources[@]}"
+    -GSEED="$seed" "$rtl/pkg/amb_pkg.sv" "$rtl/common/amb_ram_1r1w.sv" "$rtl/common/amb_skid.sv" \
+    "$rtl/hub/amb_fail_fifo.sv" "$here/fifo/amb_fail_fifo_check.sv" "$here/fifo/tb_amb_fail_fifo_sva.sv"
+}
+online_sva() {
+  local latency=$1 dual=$2 seed=$3
+  sva_run "online_lat${latency}_dual$dual" tb_amb_online_sva -GLATENCY="$latency" -GDUAL="$dual" \
+    -GSEED="$seed" "$rtl/pkg/amb_pkg.sv" "$rtl/collar/amb_addr_scramble.sv" \
+    "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_repair_steer.sv" \
+    "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_port.sv" \
+    "$here/online/amb_online_shell.sv" "$here/online/amb_online_check.sv" \
+    "$here/online/tb_amb_online_sva.sv"
+}
+for config in "3 4 1" "2 4 2" "16 8 3"; do
+  items+=("fifo_sva $config")
+done
+for config in "1 0 1" "2 0 2" "1 1 3" "2 1 4"; do
+  items+=("online_sva $config")
 done
 
-online_sources=("$rtl/pkg/amb_pkg.sv" "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_word_cam.sv"
-  "$rtl/collar/amb_repair_steer.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_port.sv"
-  "$here/online/amb_online_shell.sv" "$here/online/amb_online_check.sv"
-  "$here/online/tb_amb_online_sva.sv")
-for config in "1 0 1" "2 0 2" "1 1 3" "2 1 4"; do
-  read -r latency dual seed <<<"$config"
-  sva_run "online_lat${latency}_dual$dual" tb_amb_online_sva -GLATENCY="$latency" -GDUAL="$dual" \
-    -GSEED="$seed" "${online_sources[@]}"
+# RUN
+for i in "${!items[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+  # shellcheck disable=SC2086
+  ${items[i]} >"$results/$i.txt" 2>&1 &
+done
+wait
+for i in "${!items[@]}"; do
+  line=$(grep -m1 -E '^(PASS|FAIL) ' "$results/$i.txt" 2>/dev/null)
+  if [ -n "$line" ]; then
+    result "${line%% *}" "${line#* }"
+  else
+    result FAIL "${items[i]}: no result (log: $results/$i.txt)"
+  fi
 done
 
 echo "$passed passed, $failed failed"

@@ -197,13 +197,21 @@ after a core reset alone:
   store and every collar return to their reset values. ``irq``, ``keyon_done`` and ``keyon_pass``
   are low. Any run, key-on test or diagnostic stall ends without a result.
 * The TAP controller, its IR and any scan in progress are not affected. A TAP register access
-  whose request was at the core is answered as lost (see `Register access protocol`_). A result
-  that the TAP side already holds is kept and captured as usual, with lost 0, because the access
-  was performed. The STATUS data register shows bit 31 low.
+  whose request was at the core is answered as lost (see `Register access protocol`_). This
+  includes an access whose answer was on its way to the TAP side when the reset came, because the
+  TAP side takes no answer from the moment the core reset is asserted until the second rising edge
+  of TCK after the core leaves reset. A result that the TAP side already holds is kept and captured
+  as usual, with lost 0, because the access was performed. The STATUS data register shows bit 31
+  low.
 * After the core leaves reset the fuse load runs (see `Power-up load`_), and the key-on strap is
   sampled (see `Key-on test`_). When ``keyon_req`` is low, functional ``ready`` rises when the load
   ends. With a blank fuse array answering reads with a latency of 4 cycles, that is no later than 16
   cycles after the core leaves reset.
+
+``trst_n`` must be low at power-up, at the latest until ``rst_n`` is first released. A system
+without a TRST pin ties ``trst_n`` to its power-on reset. Test-Logic-Reset through TMS does not
+clear the TAP half of the bridge from an unknown state, so without ``trst_n`` the first capture of
+REG_ACCESS and the first request to the core are undefined.
 
 ``trst_n`` resets the TAP domain: the TAP controller goes to Test-Logic-Reset, the IR loads
 IDCODE, and the TAP half of the bridge is cleared. While ``trst_n`` is low the TAP ignores TMS and
@@ -1062,7 +1070,7 @@ RUN and shadow write in one cycle (two masters)                 RUN latches the 
 TAP start while an access is outstanding                        Rejected, outstanding access unaffected.
 TAP reset during an access                                      Performed once if the core had started it, else never, result discarded, lost bit set (see `Register access protocol`_).
 TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost.
-Core reset during a TAP access                                  Request raised before the release is reported lost, not performed.
+Core reset during a TAP access                                  Reported lost, also when its answer was on the way, and core state is reset either way. A result already held is kept.
 TAP reset and core reset together                               Bridge as at power-up, no report kept, no access after the resets (see `Resets`_).
 Functional request while the collar is in test mode             Not accepted until the test has ended.
 Functional read just before the collar enters test mode         Completes normally, before any test access.

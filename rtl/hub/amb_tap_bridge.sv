@@ -145,8 +145,10 @@ module amb_tap_bridge
           end
         end
         LINK_REQUEST: begin
-          // The response is stable from before ack rises until req falls, so it is taken as is.
-          if (ack_tck) begin
+          // The response is stable from before ack rises until req falls, so it is taken as is. A
+          // core reset ends that guarantee while the synchronizer still carries ack, so nothing is
+          // taken until the core is out of reset, and the request is then answered lost.
+          if (ack_tck && tck_core_rst_n) begin
             req <= 1'b0;
             held <= 1'b1;
             held_error <= ack_error;
@@ -297,9 +299,6 @@ module amb_tap_bridge
       tap_addr <= '0;
       tap_wdata <= '0;
       ack <= 1'b0;
-      ack_error <= 1'b0;
-      ack_lost <= 1'b0;
-      ack_rdata <= '0;
     end else begin
       unique case (core_state)
         CORE_IDLE: begin
@@ -311,18 +310,12 @@ module amb_tap_bridge
             core_state <= CORE_ACCESS;
           end else if (stale) begin
             ack <= 1'b1;
-            ack_error <= 1'b0;
-            ack_lost <= 1'b1;
-            ack_rdata <= '0;
             core_state <= CORE_ACK;
           end
         end
         CORE_ACCESS: begin
           if (tap_done) begin
-            tap_req   <= 1'b0;
-            ack_error <= tap_error;
-            ack_lost  <= 1'b0;
-            ack_rdata <= tap_rdata;
+            tap_req <= 1'b0;
             // A request that fell during the access was dropped by a TAP reset; its result is
             // discarded so that a later request is never answered with it.
             if (seen_low || !req_core) begin
@@ -341,6 +334,21 @@ module amb_tap_bridge
         end
         default: core_state <= CORE_IDLE;
       endcase
+    end
+  end
+
+  // Response
+  // The response is data under the handshake and has no reset. A core reset clears ack at once
+  // while the TCK synchronizer may still carry it, so the response must not change under it.
+  always_ff @(posedge clk) begin
+    if ((core_state == CORE_IDLE) && stale) begin
+      ack_error <= 1'b0;
+      ack_lost  <= 1'b1;
+      ack_rdata <= '0;
+    end else if ((core_state == CORE_ACCESS) && tap_done) begin
+      ack_error <= tap_error;
+      ack_lost  <= 1'b0;
+      ack_rdata <= tap_rdata;
     end
   end
 
@@ -416,8 +424,11 @@ module amb_tap_bridge
 
   a_report_after_settle :
   assert property (@(posedge tck) disable iff (!trst_n) !lost_pending ##1 lost_pending |-> $past(
-      tap_reset || tap_warm[SyncStages-1]
+      (tap_reset && outstanding) || tap_warm[SyncStages-1]
   ));
+
+  a_no_result_in_core_reset :
+  assert property (@(posedge tck) disable iff (!trst_n) $rose(held) |-> $past(tck_core_rst_n));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -1765,6 +1765,86 @@ module tb_access
     check(collar_requests == count_before + 1, "slow read at the core");
   endtask
 
+  task automatic poll_answer(output logic [63:0] value);
+    int polls;
+    polls = 0;
+    do begin
+      tap_poll(value);
+      polls++;
+    end while (!value[CapReady] && polls < 20);
+  endtask
+
+  // Core reset while the core's answer crosses into TCK: reset 1 ns after the TCK edge at which
+  // the acknowledge reached the first synchronizer stage, or one or two edges later
+  task automatic answer_crossing_reset(input int later_edges, input logic write);
+    logic [63:0] value;
+    int edges;
+    tap_select(IR_REG_ACCESS);
+    tap_scan(1'b1, write, write ? REG_HAMMER_COUNT : REG_ID, 32'h55, value);
+    edges = 0;
+    while (!u_bridge.u_ack_sync.stage[0] && edges < 40) begin
+      tap_idle(1);
+      edges++;
+    end
+    check(edges < 40, "answer reached the TCK synchronizer");
+    tap_idle(later_edges);
+    #1000;
+    rst_n = 1'b0;
+    fifo_queue.delete();
+    tap_idle(3);
+    rst_n = 1'b1;
+    poll_answer(value);
+    if (later_edges < 2) begin
+      check(value[CapReady] && value[CapLost] && !value[CapError] && value[49:18] == '0,
+            $sformatf("reset %0d edges after the answer reached TCK: capture %h rdata %h, expected lost",
+                      later_edges, value[3:0], value[49:18]));
+    end else begin
+      check(value[CapReady] && !value[CapLost] && !value[CapError]
+            && value[49:18] == (write ? 32'h0 : IdValue),
+            $sformatf("answer taken before the reset: capture %h rdata %h", value[3:0],
+                      value[49:18]));
+    end
+    tap_poll(value);
+    check(value[3:0] == 4'h0, $sformatf("second capture after the answer reset %h", value[3:0]));
+  endtask
+
+  task automatic test_core_reset_answer_crossing();
+    logic [63:0] value;
+    int edges;
+    $display("-- core reset while the answer crosses into TCK");
+    for (int later = 0; later < 3; later++) begin
+      answer_crossing_reset(later, 1'b0);
+      answer_crossing_reset(later, 1'b1);
+    end
+
+    // A write answered lost after a first core reset, and a second core reset as that answer crosses
+    tap_select(IR_REG_ACCESS);
+    tap_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h66, value);
+    tap_idle(1);
+    #1000;
+    rst_n = 1'b0;
+    fifo_queue.delete();
+    tap_idle(3);
+    rst_n = 1'b1;
+    edges = 0;
+    while (!u_bridge.u_ack_sync.stage[0] && edges < 40) begin
+      tap_idle(1);
+      edges++;
+    end
+    check(edges < 40, "lost answer reached the TCK synchronizer");
+    #1000;
+    rst_n = 1'b0;
+    fifo_queue.delete();
+    tap_idle(3);
+    rst_n = 1'b1;
+    poll_answer(value);
+    check(value[CapReady] && value[CapLost] && !value[CapError] && value[49:18] == '0,
+          $sformatf("second reset on the lost answer: capture %h rdata %h", value[3:0],
+                    value[49:18]));
+    tap_poll(value);
+    check(value[3:0] == 4'h0, $sformatf("second capture after two resets %h", value[3:0]));
+  endtask
+
   task automatic test_tap_capture_reset();
     logic [63:0] value;
     $display("-- TAP reset in Capture-DR");
@@ -2309,6 +2389,7 @@ module tb_access
     test_tap_capture_reset();
     test_tap_reset_combinations();
     test_tap_reset_started();
+    test_core_reset_answer_crossing();
     test_powerup_load();
     test_same_cycle();
     check(tdo_enable_errors == 0, $sformatf("tdo_en wrong on %0d shift edges", tdo_enable_errors));

@@ -187,6 +187,7 @@ Test                                             What it checks
 ``tap_reset_sequence``                           TAP and core resets 3 TCK edges apart in several orders, Test-Logic-Reset in and next to a core reset: lost kept
 ``tap_reset_both``                               trst_n and rst_n overlapping in every order or under 3 TCK edges apart: nothing reported, no access after, fresh access
 ``tap_reset_started`` (builds 0, 1)              trst_n 0 to 32 cycles and at both stated bounds after a TAP POP or write, nine TCK phases: outcome as stated, APB wait
+``tap_reset_kept`` (builds 0, 1)                 held result kept by a core reset, same-domain resets 0 to 2 edges apart, rejected per reset, APB read ahead of a start
 ===============================================  =========================================================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:

@@ -500,6 +500,426 @@ class amb_test_tap_reset_started extends amb_tap_reset_test;
   endtask
 endclass
 
+// WHAT A RESET KEEPS
+// A result held at the TAP side survives a core reset alone and is captured as usual. Two resets
+// of the same domain 0 to 2 TCK edges apart keep a lost report. A TAP reset clears a pending
+// rejected flag and a core reset alone keeps it. A collar window read from the APB in progress
+// when a TAP write reaches the core delays the write but not its start, so trst_n past the stated
+// bound still leaves it performed once, and no APB transfer waits for a TAP access not started.
+class amb_test_tap_reset_kept extends amb_tap_reset_test;
+  typedef enum {
+    ACC_WRITE,
+    ACC_READ,
+    ACC_POP,
+    ACC_WINDOW
+  } access_e;
+
+  typedef enum {
+    DROP_TAP_HELD,  // trst_n on a held result
+    DROP_TAP_EARLY,  // trst_n before the second rising TCK edge after the start
+    DROP_CORE  // core reset with the request at the core
+  } drop_e;
+
+  localparam int unsigned LOW = 8;  // cycles of a reset pulse
+  localparam int unsigned CORE_LONG = 120;  // cycles of a long core reset
+
+  logic [31:0] window_value;  // collar window word read by ACC_WINDOW, from the APB
+
+  function logic [15:0] address(input access_e acc);
+    case (acc)
+      ACC_WRITE: return REG_HAMMER_COUNT;
+      ACC_READ: return REG_PAUSE_CYCLES;
+      ACC_POP: return REG_FIFO_POP;
+      default: return target(KIND_WINDOW);
+    endcase
+  endfunction
+
+  // Values that the access reads, set away from their reset values where the register allows it
+  task automatic prepare(input access_e acc);
+    logic [31:0] value = 32'h0C00 + 32'(trials);
+    case (acc)
+      ACC_READ: begin
+        reg_write_ok(REG_PAUSE_CYCLES, value);
+        model[index_of(REG_PAUSE_CYCLES)] = value;
+      end
+      ACC_WINDOW: begin
+        reg_read(address(acc), window_value);
+        check(!last_err, "APB collar window read answered PSLVERR");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Start from the TAP; returns just after the first rising TCK edge after the Update-DR
+  task automatic launch(input access_e acc, input logic [31:0] value, input string what);
+    amb_tap_cap_t prior;
+    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.access_scan(1'b1, acc == ACC_WRITE || acc == ACC_POP, address(acc), value, prior,
+                        1'b1);
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what,
+                                    prior.raw));
+    env.tap.idle_edges(1);
+  endtask
+
+  // The answer to an access that the core performs now, and its effect on the bookkeeping
+  function void answer(input access_e acc, input logic [31:0] value, output bit error,
+                       output logic [31:0] data);
+    error = 1'b0;
+    data = '0;
+    case (acc)
+      ACC_WRITE: performed(KIND_WRITE, value);
+      ACC_POP: begin
+        error = !(fifo_loaded && popped < expected.size());
+        performed(KIND_POP, value);
+      end
+      ACC_READ: data = model[index_of(REG_PAUSE_CYCLES)];
+      default: data = window_value;
+    endcase
+  endfunction
+
+  // A reset of one domain from now plus 1 ns, held for cycles, and released 1 ns after the next
+  // rising TCK edge
+  task automatic pulse(input bit core, input int unsigned cycles);
+    #1000;
+    if (core) env.assert_core_reset();
+    else env.tap.trst_low();
+    wait_clk(cycles);
+    @(posedge env.vif.tck);
+    #1000;
+    if (core) begin
+      env.vif.rst_n = 1'b1;
+      note_core_reset();
+    end else begin
+      env.tap.trst_high();
+    end
+  endtask
+
+  // Rising TCK edges after a release just behind an edge, then 5 ns
+  task automatic after_edges(input int unsigned edges);
+    repeat (edges) @(posedge env.vif.tck);
+    #5000;
+  endtask
+
+  // APB transfer with its setup phase at the next falling clock edge, timed
+  task automatic apb_at(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                        output logic [31:0] rdata, output bit err,
+                        output longint unsigned setup_time, output int unsigned waited);
+    longint unsigned setup_cycle;
+    fork
+      begin
+        @(negedge env.vif.clk);
+        setup_time = $time;
+        setup_cycle = env.vif.cycle;
+      end
+      env.apb.transfer(write, addr, wdata, 4'hF, rdata, err, 0);
+    join
+    waited = int'(env.apb.last_access_cycle - setup_cycle);
+  endtask
+
+  // HELD RESULT AND A CORE RESET ALONE
+  task automatic held_trial(input access_e acc, input bit long_reset, input int unsigned gap);
+    string what;
+    logic [31:0] value;
+    logic [31:0] data;
+    bit error;
+    amb_tap_cap_t cap;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);  // a new TCK phase against clk
+    value = 32'h0A00 + 32'(trials);
+    what = $sformatf("held result of a TAP %s, core reset of %0d cycles, %0d edges to the capture",
+                     acc.name(), long_reset ? CORE_LONG : LOW, gap);
+    prepare(acc);
+    launch(acc, value, what);
+    wait_clk(ANSWERED);
+    answer(acc, value, error, data);
+    expect_model({what, ", before the core reset"});
+    @(posedge env.vif.tck);
+    pulse(1'b1, long_reset ? CORE_LONG : LOW);
+    env.tap.idle_edges(gap);
+    env.tap.select_ir(IR_REG_ACCESS);
+    first_capture(cap);
+    check(cap.ready && cap.error == error && !cap.rejected && !cap.lost && cap.raw[17:4] == 0 &&
+          cap.data == data, $sformatf(
+          "%s: capture shows 0x%013h, expected ready, error %0d, rdata 0x%08h", what, cap.raw,
+          error, data));
+    first_capture(cap);
+    check(cap.raw == 0, $sformatf("%s: second capture shows 0x%013h, expected all zero", what,
+                                  cap.raw));
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  // TWO RESETS OF ONE DOMAIN
+  // The access is dropped by the first reset of the pair, or by a reset of the other domain GAP
+  // edges ahead of the pair
+  task automatic pair_trial(input drop_e drop, input bit core_pair, input int unsigned edges,
+                            input access_e acc);
+    string what;
+    logic [31:0] value;
+    logic [31:0] data;
+    bit error;
+    bit drop_core = drop == DROP_CORE;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    value = 32'h0B00 + 32'(trials);
+    what = $sformatf("TAP %s dropped by %s, two %s resets %0d edges apart", acc.name(),
+                     drop.name(), core_pair ? "core" : "TAP", edges);
+    prepare(acc);
+    launch(acc, value, what);
+    if (drop == DROP_TAP_HELD) begin
+      wait_clk(ANSWERED);
+      answer(acc, value, error, data);
+      @(posedge env.vif.tck);
+    end
+    pulse(drop_core, LOW);
+    if (core_pair != drop_core) begin
+      after_edges(GAP);
+      pulse(core_pair, LOW);
+    end
+    after_edges(edges);
+    pulse(core_pair, LOW);
+    env.tap.idle_edges(GAP);
+    if (drop_core && core_pair) expect_core_lost(what);
+    else expect_capture(what, 1'b1);
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  // A request still raised when the core leaves reset may instead be answered with a lost status,
+  // which the capture shows with ready
+  task automatic expect_core_lost(input string what);
+    amb_tap_cap_t cap;
+    env.tap.select_ir(IR_REG_ACCESS);
+    first_capture(cap);
+    check(cap.lost && !cap.rejected && !cap.error && cap.data == 0 && cap.raw[17:4] == 0,
+          $sformatf("%s: first capture shows 0x%013h, expected lost, with or without ready", what,
+                    cap.raw));
+    first_capture(cap);
+    check(cap.raw == 0, $sformatf("%s: second capture shows 0x%013h, expected all zero", what,
+                                  cap.raw));
+  endtask
+
+  // REJECTED FLAG
+  // A read started from the TAP, and at once a write started while the read is outstanding,
+  // which is rejected. The read's result is held when the reset comes.
+  task automatic rejected_trial(input int unsigned reset_kind);
+    string names[4] = '{"trst_n", "Test-Logic-Reset", "core reset", "long core reset"};
+    string what;
+    logic [31:0] data;
+    bit error;
+    amb_tap_cap_t prior;
+    amb_tap_cap_t cap;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf("rejected start pending, %s", names[reset_kind]);
+    prepare(ACC_READ);
+    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.access_scan(1'b1, 1'b0, REG_PAUSE_CYCLES, '0, prior, 1'b1);
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the read shows 0x%013h", what,
+                                    prior.raw));
+    env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h0E00 + 32'(trials), prior, 1'b1);
+    check(prior.raw == 0, $sformatf(
+          "%s: capture right behind the start of the read shows 0x%013h, expected it outstanding",
+          what, prior.raw));
+    env.tap.idle_edges(1);
+    wait_clk(ANSWERED);
+    answer(ACC_READ, '0, error, data);
+    @(posedge env.vif.tck);
+    case (reset_kind)
+      0: pulse(1'b0, LOW);
+      1: env.tap.tms_reset();
+      2: pulse(1'b1, LOW);
+      default: pulse(1'b1, CORE_LONG);
+    endcase
+    env.tap.idle_edges(GAP);
+    if (reset_kind < 2) begin
+      expect_capture(what, 1'b1);
+    end else begin
+      env.tap.select_ir(IR_REG_ACCESS);
+      first_capture(cap);
+      check(cap.ready && cap.error && cap.rejected && !cap.lost && cap.raw[17:4] == 0 &&
+            cap.data == data, $sformatf(
+            "%s: capture shows 0x%013h, expected ready, error, rejected and rdata 0x%08h", what,
+            cap.raw, data));
+      first_capture(cap);
+      check(cap.raw == 0, $sformatf("%s: second capture shows 0x%013h, expected all zero", what,
+                                    cap.raw));
+    end
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  // APB WINDOW READ AHEAD OF A TAP WRITE
+  // The window read is set up just ahead of the second rising TCK edge after the Update-DR, the
+  // earliest start, and trst_n comes at_ps after the Update-DR falling edge while it is still in
+  // progress
+  task automatic ahead_trial(input int at_ps);
+    string what;
+    logic [31:0] value;
+    logic [31:0] rdata;
+    bit err;
+    int unsigned waited;
+    longint unsigned start_time;
+    longint unsigned setup_time;
+    longint unsigned reset_time;
+    longint unsigned reset_cycle;
+    longint unsigned apb_end;
+    outcome_e outcome;
+    amb_tap_cap_t prior;
+    int lead = 3 * int'(env.vif.tck_half_ps) - 2 * int'(clk_ps);
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    value = 32'h0D00 + 32'(trials);
+    what = $sformatf("trst_n %0d ps into a TAP write behind an APB window read", at_ps);
+    prepare(ACC_WINDOW);
+    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, value, prior, 1'b1);
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what,
+                                    prior.raw));
+    @(negedge env.vif.tck);  // the access starts; Run-Test/Idle next
+    start_time = $time;
+    env.vif.tms = 1'b0;
+    fork
+      begin
+        #(lead);
+        apb_at(1'b0, address(ACC_WINDOW), '0, rdata, err, setup_time, waited);
+        apb_end = env.apb.last_access_cycle;
+      end
+      begin
+        #(at_ps);
+        env.vif.tms = 1'b1;
+        env.vif.trst_n = 1'b0;
+        reset_time = $time;
+        reset_cycle = env.vif.cycle;
+        repeat (TRST_LOW) @(negedge env.vif.clk);
+        env.vif.trst_n = 1'b1;
+        env.tap.note_reset();
+      end
+    join
+    outcome = stated_outcome(start_time, reset_time);
+    check(outcome != OUTCOME_EITHER, $sformatf("%s: reset between the stated bounds", what));
+    check(setup_time < start_time + 3 * longint'(env.vif.tck_half_ps), $sformatf(
+          "%s: APB window read set up %0d ps after the Update-DR, not ahead of the start", what,
+          setup_time - start_time));
+    check(apb_end >= reset_cycle, $sformatf(
+          "%s: APB window read ended %0d cycles ahead of the reset, not in progress", what,
+          reset_cycle - apb_end));
+    check(!err && rdata == window_value, $sformatf(
+          "%s: APB window read returned 0x%08h, error %0d, expected 0x%08h", what, rdata, err,
+          window_value));
+    check(waited <= window_wait, $sformatf(
+          "%s: APB window read set up ahead of the start waited %0d cycles, %0d alone", what,
+          waited, window_wait));
+    info($sformatf("%s: APB window read waited %0d (alone %0d), stated %s", what, waited,
+                   window_wait, outcome.name()));
+    wait_clk(DRAIN);
+    if (outcome == OUTCOME_ONCE) performed(KIND_WRITE, value);
+    expect_capture(what, 1'b1);
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  // APB TRANSFERS AND A TAP ACCESS NOT STARTED
+  // APB reads of ID back to back from the Update-DR falling edge, each set up before the second
+  // rising TCK edge after it, while the TAP write is not yet started. With early, trst_n just
+  // after the first rising edge drops the write before its start, and the reads go on until 12
+  // cycles past the latest start.
+  task automatic unstarted_trial(input bit early);
+    string what;
+    logic [31:0] value;
+    logic [31:0] rdata;
+    bit err;
+    int unsigned waited;
+    int unsigned reads = 0;
+    longint unsigned start_time;
+    longint unsigned setup_time;
+    longint unsigned last_setup;
+    amb_tap_cap_t prior;
+    amb_tap_cap_t cap;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    value = 32'h0F00 + 32'(trials);
+    what = early ? "APB reads after trst_n before the start of a TAP write" :
+        "APB reads ahead of the start of a TAP write";
+    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, value, prior, 1'b1);
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what,
+                                    prior.raw));
+    @(negedge env.vif.tck);
+    start_time = $time;
+    env.vif.tms = 1'b0;
+    last_setup = start_time + 3 * longint'(env.vif.tck_half_ps);
+    fork
+      if (early) begin
+        @(posedge env.vif.tck);
+        #1000;
+        env.tap.trst_low();
+        repeat (TRST_LOW) @(negedge env.vif.clk);
+        env.tap.trst_high();
+      end
+      begin
+        if (early) last_setup += 16 * clk_ps;
+        forever begin
+          apb_at(1'b0, REG_ID, '0, rdata, err, setup_time, waited);
+          if (setup_time >= last_setup) break;
+          reads++;
+          check(!err && rdata == ID_VALUE, $sformatf(
+                "%s: APB read of ID %0d ps after the Update-DR returned 0x%08h, error %0d", what,
+                setup_time - start_time, rdata, err));
+          check(waited == idle_wait[0], $sformatf(
+                "%s: APB read set up %0d ps after the Update-DR waited %0d cycles, %0d alone",
+                what, setup_time - start_time, waited, idle_wait[0]));
+        end
+      end
+    join
+    check(reads >= 4, $sformatf("%s: only %0d APB reads", what, reads));
+    if (early) begin
+      wait_clk(DRAIN);
+      expect_capture(what, 1'b1);
+    end else begin
+      env.tap.access_poll(cap);
+      check(cap.ready && !cap.error && !cap.lost && !cap.rejected && cap.data == 0, $sformatf(
+            "%s: TAP write ended with capture 0x%013h", what, cap.raw));
+      performed(KIND_WRITE, value);
+    end
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  virtual task run();
+    access_e accesses[4] = '{ACC_POP, ACC_WRITE, ACC_READ, ACC_WINDOW};
+    drop_e drops[3] = '{DROP_TAP_HELD, DROP_TAP_EARLY, DROP_CORE};
+    int half = int'(env.vif.tck_half_ps);
+    int cycle;
+    setup(1'b1);
+    cycle = int'(clk_ps);
+    info($sformatf("APB waits alone: %0d local, %0d collar window", idle_wait[0], window_wait));
+
+    foreach (accesses[a]) held_trial(accesses[a], 1'b0, 0);
+    foreach (accesses[a]) held_trial(accesses[a], 1'b1, GAP);
+
+    foreach (drops[d]) begin
+      for (int core_pair = 0; core_pair < 2; core_pair++) begin
+        for (int unsigned edges = 0; edges < GAP; edges++)
+          pair_trial(drops[d], core_pair != 0, edges, edges % 2 == 0 ? ACC_WRITE : ACC_READ);
+      end
+    end
+
+    for (int unsigned r = 0; r < 4; r++) rejected_trial(r);
+
+    for (int p = 0; p < 3; p++) begin
+      ahead_trial(3 * half - 100);
+      ahead_trial(3 * half + 2 * cycle + 100);
+      ahead_trial(3 * half + 3 * cycle);
+      ahead_trial(3 * half + 4 * cycle + 100);
+    end
+    for (int p = 0; p < 3; p++) begin
+      unstarted_trial(1'b0);
+      unstarted_trial(1'b1);
+    end
+  endtask
+endclass
+
 function automatic amb_test_base amb_tap_reset_test_create(string name);
   case (name)
     "tap_capture_reset": begin
@@ -516,6 +936,10 @@ function automatic amb_test_base amb_tap_reset_test_create(string name);
     end
     "tap_reset_started": begin
       amb_test_tap_reset_started t = new();
+      return t;
+    end
+    "tap_reset_kept": begin
+      amb_test_tap_reset_kept t = new();
       return t;
     end
     default: return null;

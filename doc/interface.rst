@@ -610,8 +610,8 @@ ready set.
 Reject and lost:
 
 * A start while an access is outstanding is rejected. The outstanding access is not affected, and
-  the next capture shows rejected and error. A TAP reset clears the rejected flag, and a core reset
-  alone leaves it.
+  the next capture shows rejected and error. A TAP reset clears the rejected flag and the error bit
+  it set, and a core reset alone leaves both.
 * A TAP reset (``trst_n`` low at any moment, or Test-Logic-Reset) drops the outstanding access,
   including a result that was held and not yet captured, and the next capture shows lost 1 and
   ready 0. A report that was pending at the TAP reset stays pending. A TAP reset with no access
@@ -628,7 +628,8 @@ Reject and lost:
   The core acts only on a request that it sees rise after its own reset ended, so it never performs
   an access twice and never performs one nobody issued. A request raised in the synchronizer window
   around the core's reset release is either performed or reported lost, never both.
-* While the core is in reset the TAP side sees no answer, and captures show ready 0.
+* While the core is in reset the TAP side takes no answer, so captures show ready 0 unless a result
+  was already held before the reset.
 
 An access starts at the falling edge of TCK in Update-DR, and the core starts it when it takes the
 request. The core performs an access dropped by a TAP reset exactly once if it had started it

@@ -654,6 +654,13 @@ The TAP access has the wait states that the same transfer would have from the AP
 transfer then completes at most 2 cycles plus those wait states later than it would alone, which is
 3 cycles behind a POP or a write of a local register.
 
+A capture takes the result at the rising edge that leaves Capture-DR, so a TAP reset later in that
+scan (in Shift-DR, for example) loses the shifted result without a report. The same holds for an
+access dropped by resets together. REG_ACCESS has no busy bit, so after either a capture showing
+ready 0 and lost 0 cannot tell an access in progress from none. A host that resets the TAP during
+its own scan, or resets both domains together, therefore treats the access as lost and starts it
+again instead of polling for it.
+
 A host that never starts while an access is outstanding never sees rejected, and its access
 succeeded exactly when the capture shows ready 1, error 0 and lost 0. Collar window
 reads through the TAP wait for the collar's answer like APB reads.

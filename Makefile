@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 REUSE ?= 0
 
-.PHONY: all lint test elab mutants formal coverage synth pnr gates clean
+.PHONY: all lint test regress elab mutants formal coverage synth pnr gates clean
 
 all: lint test elab
 
@@ -17,6 +17,11 @@ elab:
 
 test:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/run_tests.sh
+
+# Runs outside CI that repeat a case of make test on another build or configuration (the
+# "regress" lines of the test lists and the regress entries of dv/run_tests.sh)
+regress:
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) SUITE=regress dv/run_tests.sh
 
 mutants:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/mutants/run_mutants.sh

@@ -26,22 +26,34 @@ amb_ccache() {
 }
 
 # TEST LIST
-# Lines of dv/tests/cases/*.list are "BUILD TESTNAME SEED"; blank lines and # comments are
-# skipped. Fills amb_tests with "BUILD TESTNAME SEED", filtered by TESTS (a regular expression on
-# the name) and TEST_BUILDS (build numbers). Returns 1 after printing a malformed line.
+# Lines of dv/tests/cases/*.list are "BUILD TESTNAME SEED", and "BUILD TESTNAME SEED regress" for
+# a run that make regress takes instead of make test; blank lines and # comments are skipped.
+# Fills amb_tests with "BUILD TESTNAME SEED" of the lines of SUITE (ci by default, regress, or
+# all), filtered by TESTS (a regular expression on the name) and TEST_BUILDS (build numbers).
+# Returns 1 after printing a malformed line.
 amb_read_tests() {
-  local list build name seed rest
+  local list build name seed tag rest suite=${SUITE:-ci}
   amb_tests=()
+  case "$suite" in
+    ci | regress | all) ;;
+    *)
+      echo "FAIL SUITE is '$suite', not ci, regress or all"
+      return 1
+      ;;
+  esac
   for list in dv/tests/cases/*.list; do
     [ -f "$list" ] || continue
-    while read -r build name seed rest; do
+    while read -r build name seed tag rest; do
       case "$build" in
         '' | \#*) continue ;;
       esac
-      if [ -z "${name:-}" ] || [ -z "${seed:-}" ]; then
-        echo "FAIL $list: malformed line '$build $name $seed $rest'"
+      if [ -z "${name:-}" ] || [ -z "${seed:-}" ] || [ -n "$rest" ] ||
+        { [ -n "$tag" ] && [ "$tag" != regress ]; }; then
+        echo "FAIL $list: malformed line '$build $name $seed $tag $rest'"
         return 1
       fi
+      if [ "$suite" = ci ] && [ -n "$tag" ]; then continue; fi
+      if [ "$suite" = regress ] && [ -z "$tag" ]; then continue; fi
       if [ -n "${TESTS:-}" ] && ! [[ "$name" =~ $TESTS ]]; then continue; fi
       if [ -n "${TEST_BUILDS:-}" ] && ! [[ " $TEST_BUILDS " == *" $build "* ]]; then continue; fi
       amb_tests+=("$build $name $seed")

@@ -24,7 +24,7 @@ for build in $builds; do
   mkdir -p "$dir"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module tb_amb_repair \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
     -GBUILD="$build" -Mdir "$dir/obj" -o tb "${sources[@]}" >"$dir/build.log" 2>&1; then
     echo "FAIL tb_amb_repair build $build: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1

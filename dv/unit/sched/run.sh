@@ -6,7 +6,8 @@ root=$(cd "$here/../../.." && pwd)
 out=${BUILD_DIR:-$root/build}/unit_sched
 status=0
 # The default build compiles fastest, so it goes first; FAIL_FAST stops at the first failure.
-for build in 0 99 98; do
+# SCHED_BUILDS picks some of them.
+for build in ${SCHED_BUILDS:-0 99 98}; do
   dir="$out/b$build"
   mkdir -p "$dir"
   # The bench runs in seconds, so its C++ compiles unoptimised: that takes a quarter of the -O2 time.

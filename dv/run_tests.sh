@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds one testbench binary per build and runs every line of dv/tests/cases/*.list and every unit bench.
+# Builds one testbench binary per build and runs the lines of dv/tests/cases/*.list and the unit benches of one suite.
 set -u -o pipefail
 cd "$(dirname "$0")/.."
 # shellcheck source=dv/lib.sh
@@ -24,11 +24,22 @@ CXX_OPT_SHORT=${CXX_OPT_SHORT:--O0}
 CXX_OPT_WIDE=${CXX_OPT_WIDE:--O0}
 SHORT_BUILDS=${SHORT_BUILDS-5}
 
+# SUITE picks the lines and unit bench runs: ci (make test, the default), regress (make regress,
+# the runs that repeat a case of ci on another build or seed) or all. A regress run works in its
+# own folder, so that it leaves the results and coverage data of make test as they were.
+SUITE=${SUITE:-ci}
+export SUITE
+out="$BUILD_DIR/tests"
+[ "$SUITE" = regress ] && out="$BUILD_DIR/regress"
+
 # COVERAGE_BUILDS are compiled with line, branch and cover point coverage and the bound cover
 # modules, and each of their runs writes its own data file, which make coverage merges. Build 0
-# carries the coverage target.
-COVERAGE_BUILDS=${COVERAGE_BUILDS-0}
-out="$BUILD_DIR/tests"
+# carries the coverage target. Coverage is taken of the RTL only (dv/coverage/rtl_only.vlt).
+if [ "$SUITE" = regress ]; then
+  COVERAGE_BUILDS=${COVERAGE_BUILDS-}
+else
+  COVERAGE_BUILDS=${COVERAGE_BUILDS-0}
+fi
 mkdir -p "$out/run" "$out/unit"
 
 amb_read_tests || {
@@ -37,8 +48,29 @@ amb_read_tests || {
 }
 tests=("${amb_tests[@]}")
 amb_read_units
-unit_names=("${amb_units[@]}")
 unit_missing=("${amb_units_missing[@]}")
+
+# UNIT BENCH SUITES
+# An entry sets one variable of dv/unit/NAME/run.sh for that suite. A bench without a ci entry
+# runs whole in make test, and only benches with a regress entry run in make regress. Run alone,
+# the scripts take every build and configuration, and so does the mutant runner.
+declare -A unit_ci=(
+  [access]="BUILDS=0 1"
+  [repair]="REPAIR_BUILDS=0"
+  [sched]="SCHED_BUILDS=0 99"
+  [fifo]="FIFO_CONFIGS=16 64 1,1 64 3,5 8 4"
+)
+declare -A unit_regress=(
+  [access]="BUILDS=4"
+  [repair]="REPAIR_BUILDS=3 4"
+  [sched]="SCHED_BUILDS=98"
+  [fifo]="FIFO_CONFIGS=64 64 2"
+)
+unit_names=()
+for name in "${amb_units[@]}"; do
+  [ "$SUITE" = regress ] && [ -z "${unit_regress[$name]:-}" ] && continue
+  unit_names+=("$name")
+done
 
 if [ ${#tests[@]} -eq 0 ] && [ ${#unit_names[@]} -eq 0 ]; then
   echo "FAIL no tests found in dv/tests/cases/*.list"
@@ -50,7 +82,7 @@ builds=$(printf '%s\n' "${tests[@]}" | awk 'NF {print $1}' | sort -un)
 
 # SOURCES
 sources=(-F "$RTL_F" -F dv/tb/tb.f)
-coverage_sources=(dv/coverage/amb_cover.sv --coverage-line --coverage-user)
+coverage_sources=(dv/coverage/amb_cover.sv dv/coverage/rtl_only.vlt --coverage-line --coverage-user)
 
 is_coverage_build() {
   [[ " $COVERAGE_BUILDS " == *" $1 "* ]]
@@ -89,6 +121,17 @@ build_one() {
 run_unit() {
   local name=$1
   local start=$SECONDS
+  local setting=""
+  case "$SUITE" in
+    ci) setting=${unit_ci[$name]:-} ;;
+    regress) setting=${unit_regress[$name]:-} ;;
+    *)
+      setting=${unit_ci[$name]:-}
+      [ -n "$setting" ] && unset "${setting%%=*}"
+      setting=""
+      ;;
+  esac
+  [ -n "$setting" ] && export "${setting%%=*}=${setting#*=}"
   BUILD_DIR="$out/unit" JOBS=2 timeout "$UNIT_TIMEOUT" bash "dv/unit/$name/run.sh" \
     >"$out/unit/$name.log" 2>&1
   local rc=$?

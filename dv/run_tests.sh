@@ -58,13 +58,11 @@ declare -A unit_ci=(
   [access]="BUILDS=0 1"
   [repair]="REPAIR_BUILDS=0"
   [sched]="SCHED_BUILDS=0 99"
-  [fifo]="FIFO_CONFIGS=16 64 1,1 64 3,5 8 4"
 )
 declare -A unit_regress=(
   [access]="BUILDS=4"
   [repair]="REPAIR_BUILDS=3 4"
   [sched]="SCHED_BUILDS=98"
-  [fifo]="FIFO_CONFIGS=64 64 2"
 )
 unit_names=()
 for name in "${amb_units[@]}"; do

@@ -5,9 +5,8 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 out=${BUILD_DIR:-$root/build}/unit_fifo
 status=0
-# Each configuration: collars, depth, seed. FIFO_CONFIGS picks some, separated by commas.
-IFS=, read -r -a configs <<<"${FIFO_CONFIGS:-16 64 1,64 64 2,1 64 3,5 8 4}"
-for config in "${configs[@]}"; do
+# Each line: collars, depth, seed
+for config in "16 64 1" "64 64 2" "1 64 3" "5 8 4"; do
   read -r collars depth seed <<<"$config"
   dir="$out/n${collars}_d${depth}"
   mkdir -p "$dir"

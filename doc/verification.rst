@@ -36,8 +36,8 @@ inject faults and check contents the same way on every build. Everything else is
 
 Tests are classes picked by name. A test list line is ``BUILD TESTNAME SEED`` in
 ``dv/tests/cases/*.list``, and ``dv/run_tests.sh`` (``make test``) builds one binary per build and
-runs every line with assertions on. Random choices come from the seed on the line, so every run is
-repeatable.
+runs every line with assertions on. A line that ends in ``regress`` runs in ``make regress`` instead
+(see below). Random choices come from the seed on the line, so every run is repeatable.
 
 Reference model
 ---------------
@@ -204,6 +204,50 @@ Bench                    What it checks
 ``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model
 ``amb_model_selftest``   the reference model's SRAM, fuse and fail counter models on hand-worked cases
 =======================  ========================================================================================
+
+Regression outside CI
+---------------------
+
+``make test`` has to fit the CI time on two cores, so runs that repeat a case of another run in
+CI go to ``make regress``, which runs them in its own folder (``BUILD_DIR/regress``) and leaves the
+results and coverage data of ``make test`` as they were. Nothing was removed, and every test, every
+build and every unit bench still runs in CI. A run moved only where all of these hold:
+
+* the same test runs in CI on the default build, whose coverage data ``make coverage`` merges, so
+  the coverage figure and the cover bins do not depend on the moved runs;
+* every build still compiles and runs at least one top-level test in CI;
+* no moved run measures a target on its build, and no mutant or formal proof depends on it;
+* the test is not listed in ``dv/known_issues.txt``.
+
+What runs in ``make regress``:
+
+===========================================  ===========================================================================
+Runs                                         Why they can move
+===========================================  ===========================================================================
+build 2: ``march_clean_cm/cp/cb``,           the same tests run on the default build in CI, and build 2 keeps
+``online_intrusion``,                        ``march_dr04_spare_row``, its own test, so the 144-bit, 65,536-word
+``online_window_writes``,                    collar is run in CI by that test alone
+``repair_apply_retest``,
+``fuse_program_roundtrip``,
+``fuse_load_applied``,
+``repair_spare_row_fault``,
+``bira_spare_io_row_fault``
+build 4: the same tests and                  the same tests run on the default build in CI; build 4 keeps
+``online_1r1w_order``                        ``march_keyon_throughput`` (one access per cycle on 64 collars) and
+                                             ``fuse_load_applied`` (the 64-collar load time in the measured results)
+``tb_access`` on build 4                     the bench runs on builds 0 and 1 in CI with the same seeds, and the
+                                             64-collar status roll-up runs in CI in the build 4 tests
+``tb_amb_repair`` on builds 3 and 4          the bench runs on build 0 in CI, which has the longest chain and the load
+                                             time target; the chain and load of builds 3 and 4 run in CI in
+                                             ``fuse_load_applied`` and ``fuse_program_roundtrip`` (build 3)
+``tb_amb_scheduler`` configuration 98        it is configuration 99 with four link stages instead of one, and the same
+                                             cases run in CI on configuration 99 and on the default build
+===========================================  ===========================================================================
+
+``dv/run_tests.sh`` holds the unit bench entries (``unit_ci`` and ``unit_regress``). A unit bench
+script run alone, and the mutant runner, still takes every build and configuration. Build 3 runs
+all of its tests in CI, because its runs take a few seconds each. ``make regress`` is run before a
+release and after a change to the builds it covers.
 
 Every design review finding has its test named in the design review table.
 

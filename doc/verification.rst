@@ -195,7 +195,7 @@ Unit testbenches, each run by its own script and by ``make test``:
 =======================  ========================================================================================
 Bench                    What it checks
 =======================  ========================================================================================
-``tb_access``            register file, APB and TAP paths, command path, resets of each domain, against stubs
+``tb_access``            register file, APB and TAP paths, command path, resets of each domain, the TAP lost report under resets of both domains (Capture-DR, 2 and 3 edges apart, together), trst_n swept around the core's start of a POP or write, a core reset while an answer crosses into TCK, against stubs
 ``tb_amb_scheduler``     first fit, budget, one start and one retire per cycle, timeout with stalls, abort, key-on
 ``amb_engine_tb``        every address order and mode on every shape, raw and repaired, turnaround, stall and rerun
 ``tb_amb_collar_port``   functional and test mux, SP and 1R1W, latency 1 and 2, byte enables, scramble, compare

@@ -1,9 +1,9 @@
 Design review
 =============
 
-The architecture was reviewed twice by readers who took no part in it. They worked concrete cases
-through it, such as operations meeting on the same state, full queues, and errors and resets in
-mid-operation, and recomputed its budgets. Each finding below is a failing case they could show.
+The architecture went through two independent reviews. Each worked concrete cases through it, such
+as operations meeting on the same state, full queues, and errors and resets in mid-operation, and
+recomputed its budgets. Each finding below is a failing case shown step by step.
 Every fix of the first review (DR-01 to DR-12) is in the architecture and in the interface
 specification. The five cases of the second review (DR-13 to DR-17) are settled in the interface
 specification, and each has its test.

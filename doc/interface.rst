@@ -734,8 +734,8 @@ Program  Name                 Elements
 2        Checkerboard (4N)    ⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1), all with the checkerboard background
 =======  ===================  ================================================================
 
-The BIST reference document, in its section on common test algorithms, prints the 14N sequence under
-the March C- name as well as in its March C+ section. We take the 10N form for March C- and the 14N
+*Innovative Design and Application of a High-Reliability SRAM Built-In Self-Test Circuit* prints the
+14N sequence under the March C- name in section 3.1.2, as well as for March C+ in section 3.2.1. We take the 10N form for March C- and the 14N
 form for March C+. Every built-in element uses binary row-fast addressing, and March C- and C+ use
 the solid background.
 

@@ -215,8 +215,9 @@ REG_ACCESS and the first request to the core are undefined.
 
 ``trst_n`` resets the TAP domain: the TAP controller goes to Test-Logic-Reset, the IR loads
 IDCODE, and the TAP half of the bridge is cleared. While ``trst_n`` is low the TAP ignores TMS and
-TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the same effect on the
-bridge. Both are called a TAP reset. A TAP reset alone never changes core state. What it does to a
+TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the same effect on a TAP
+register access, but clears the TAP half of the bridge only from a known state (see above). Both are
+called a TAP reset. A TAP reset alone never changes core state. What it does to a
 TAP register access, and when the core still performs that access, is stated in
 `Register access protocol`_.
 
@@ -618,7 +619,8 @@ Reject and lost:
   outstanding and no report pending leaves lost at 0.
 * A TAP reset before the rising edge that leaves Capture-DR, also one between the falling and the
   rising edge in Capture-DR, means that no capture happened. A held result is dropped, a pending
-  report stays pending, and the next capture after the reset shows lost 1 and ready 0.
+  report stays pending, and the next capture after the reset shows ready 0, with lost 1 when an
+  access was outstanding or a report was pending.
 * The lost report stays until a capture takes it. Resets of either domain that come one after the
   other keep it, and resets that come together clear it (see `Resets`_).
 * A start after a TAP reset is accepted and performed once, even while the core is still finishing
@@ -1077,7 +1079,7 @@ Shadow write during a run                                       Shadow changes, 
 RUN and shadow write in one cycle (two masters)                 RUN latches the shadow with or without the write (order free).
 TAP start while an access is outstanding                        Rejected, outstanding access unaffected.
 TAP reset during an access                                      Performed once if the core had started it, else never, result discarded, lost bit set (see `Register access protocol`_).
-TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost.
+TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost if an access was outstanding.
 Core reset during a TAP access                                  Reported lost, also when its answer was on the way, and core state is reset either way. A result already held is kept.
 TAP reset and core reset together                               Bridge as at power-up, no report kept, no access after the resets (see `Resets`_).
 Functional request while the collar is in test mode             Not accepted until the test has ended.

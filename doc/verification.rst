@@ -57,7 +57,6 @@ The model (``dv/model``) is a package of classes:
   faults the program detects and the set it misses.
 * ``amb_sched_model`` places the groups by first fit in the budget and computes every group's start
   and end and the key-on length.
-
 * ``amb_fuse_image`` maps chain entries to collars and spares, computes the CRC-32, encodes a repair
   state into a fuse image and decodes an image by the load rules of the specification.
 * ``amb_repair_map``, ``amb_repair_check`` and ``amb_repair_alloc`` build a collar's fault map from
@@ -160,7 +159,7 @@ Test                                             What it checks
 ``fuse_program_roundtrip`` (builds 0, 2, 3, 4)   analysis, apply, program, reset, reload, all compared bit by bit
 ``fuse_program_not_blank``                       programming over a set word stops with an error and writes no header
 ``fuse_verify_record``                           a record bit that does not program, after a blank load: FUSE_STATUS, FUSE_VERIFY
-``fuse_verify_crc_escape``                       a CRC-keeping failure over record words, after a programming; loaded under a header
+``fuse_verify_crc_escape``                       record bits that do not program but keep the CRC, after a programming, and that image loaded under a header
 ``fuse_verify_crc_word``                         a CRC word bit that does not program, after a blank load: FUSE_STATUS, FUSE_VERIFY
 ``fuse_verify_header``                           a magic bit after a programming and a count bit after a blank load: FUSE_STATUS
 ``fuse_verify_status``                           FUSE_STATUS after success, set words, a verify error, a rejected command, a reset
@@ -210,6 +209,13 @@ Bench                    What it checks
 ``amb_model_selftest``   the reference model's SRAM, fuse and fail counter models on hand-worked cases
 =======================  ========================================================================================
 
+Every design review finding has its test named in the design review table.
+
+Each reset is applied alone in mid-traffic and an access is made in the first cycle after it
+ends, for the APB, the TAP and the functional ports (``reset_domains``, ``reset_first_cycle``). The
+checks are the rules of the interface specification: no transfer completes during reset, a TAP reset
+never changes core state, and a core reset makes no TAP access happen twice or unasked.
+
 Regression outside CI
 ---------------------
 
@@ -218,11 +224,11 @@ CI go to ``make regress``, which runs them in its own folder (``BUILD_DIR/regres
 results and coverage data of ``make test`` as they were. Nothing was removed, and every test, every
 build and every unit bench still runs in CI. A run moved only where all of these hold:
 
-* the same test runs in CI on the default build, whose coverage data ``make coverage`` merges, so
-  the coverage figure and the cover bins do not depend on the moved runs;
-* every build still compiles and runs at least one top-level test in CI;
-* no moved run measures a target on its build, and no mutant or formal proof depends on it;
-* the test is not listed in ``dv/known_issues.txt``.
+* The same test runs in CI on the default build, whose coverage data ``make coverage`` merges, so
+  the coverage figure and the cover bins do not depend on the moved runs.
+* Every build still compiles and runs at least one top-level test in CI.
+* No moved run measures a target on its build, and no mutant or formal proof depends on it.
+* The test is not listed in ``dv/known_issues.txt``.
 
 What runs in ``make regress``:
 
@@ -237,13 +243,13 @@ build 2: ``march_clean_cm/cp/cb``,           the same tests run on the default b
 ``fuse_load_applied``,
 ``repair_spare_row_fault``,
 ``bira_spare_io_row_fault``
-build 4: the same tests and                  the same tests run on the default build in CI; build 4 keeps
-``online_1r1w_order``                        ``march_keyon_throughput`` (one access per cycle on 64 collars) and
-                                             ``fuse_load_applied`` (the 64-collar load time in the measured results)
+build 4: the same tests but                  the same tests run on the default build in CI, and build 4 keeps
+``fuse_load_applied``, and                   ``march_keyon_throughput`` (one access per cycle on 64 collars) and
+``online_1r1w_order``                        ``fuse_load_applied`` (the 64-collar load time in the measured results)
 ``tb_access`` on build 4                     the bench runs on builds 0 and 1 in CI with the same seeds, and the
                                              64-collar status roll-up runs in CI in the build 4 tests
 ``tb_amb_repair`` on builds 3 and 4          the bench runs on build 0 in CI, which has the longest chain and the load
-                                             time target; the chain and load of builds 3 and 4 run in CI in
+                                             time target, and the chain and load of builds 3 and 4 run in CI in
                                              ``fuse_load_applied`` and ``fuse_program_roundtrip`` (build 3)
 ``tb_amb_scheduler`` configuration 98        it is configuration 99 with four link stages instead of one, and the same
                                              cases run in CI on configuration 99 and on the default build
@@ -253,13 +259,6 @@ build 4: the same tests and                  the same tests run on the default b
 script run alone, and the mutant runner, still takes every build and configuration. Build 3 runs
 all of its tests in CI, because its runs take a few seconds each. ``make regress`` is run before a
 release and after a change to the builds it covers.
-
-Every design review finding has its test named in the design review table.
-
-Resets. Each reset is applied alone in mid-traffic and an access is made in the first cycle after it
-ends, for the APB, the TAP and the functional ports (``reset_domains``, ``reset_first_cycle``). The
-checks are the rules of the interface specification: no transfer completes during reset, a TAP reset
-never changes core state, and a core reset makes no TAP access happen twice or unasked.
 
 Cover points
 ------------
@@ -456,7 +455,7 @@ it fails the stage like a survivor. ``dv/mutants/verdict_test.sh`` checks these 
 logs before every run. Each mutant builds only its row's test, at ``-O0``, with ``AMB_FAIL_FAST``
 defined so that the bench stops at its first failed check. The rows of one test run one after the
 other in one folder, and the generated C++ is compiled file by file through ccache, so a mutant
-compiles again only the files that its line changes; tests run two at a time with ``JOBS=2``.
+compiles again only the files that its line changes. Tests run two at a time with ``JOBS=2``.
 That saves most where the mutated line leaves Verilator's declarations as they were (the access
 mutants took 80 CPU seconds instead of 137, the engine's 756 instead of 928). A line that adds or
 reorders a variable changes the class header that every file includes, so the whole bench compiles
@@ -508,7 +507,7 @@ Not run yet
 
 * The LFSR prefetch queue runs in ``amb_engine_tb`` on that bench's shapes. The worst window
   shortfall is computed by the reference model for the smallest depth of every width (the worst
-  case of the width) in ``march_model_check``, which finds at most 4 addresses against the
-  16-entry queue, but not by simulating the RTL on every depth.
+  case of the width) in ``march_model_check`` (``make test``), which finds at most 4 addresses
+  against the 16-entry queue, but not by simulating the RTL on every depth.
 * The scheduler's and the collar engine's own timing figures for the key-on length are nominal in
   the model, within the 2% tolerance.

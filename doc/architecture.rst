@@ -118,7 +118,8 @@ Stage  Work
 =====  ===================================================================================
 
 The address generator is loaded with the next element while the current one runs, so an element
-boundary costs 0 to 2 idle cycles in the built-in programs. After an LFSR element of a wide
+boundary costs 0 to 2 idle cycles in the built-in programs, and we measured 0 on every collar of
+the key-on test (``march_keyon_throughput`` in ``make test``). After an LFSR element of a wide
 address the prefetch queue has to refill, which we measured at up to 4 idle cycles
 (``amb_engine_tb`` in ``make test``). Gray order walks precomputed index intervals whose codes are in
 range, which gives one in-range address per cycle with no search. Complement order runs two cursors.
@@ -222,7 +223,7 @@ Budget                          Figure                                      How 
 ==============================  ==========================================  ======================================================
 Clock                           450 MHz, ASAP7 slow corner                  compare over two stages, registered hub fan-out and arbiter levels
 Operation rate                  one access per cycle per collar             no stall in production mode, generator queue, next descriptor held
-Element turnaround              at most 6 idle cycles                       generator loaded during the current element, at most 4 measured
+Element turnaround              at most 6 idle cycles                       generator loaded during the current element, at most 4 measured by ``make test``
 Key-on length                   within 2% of the model                      deterministic first fit that the model repeats
 Functional wait, online test    at most 2 cycles                            two-consecutive-steal limit, joint over both 1R1W ports
 Power-up repair                 at most 4,096 cycles                        701-bit chain moved with valid bits, four fuse reads in flight

@@ -849,7 +849,8 @@ what matters is the shortfall of a window: the number of cycles in it minus the 
 among the window's four states per cycle. The worst shortfall over every window of the exact up
 and down sequences, for every ``N`` from 64 to 65,568, is 4 addresses, at ``N`` from 65,537 to
 65,568. Because the shortfall can only fall as ``N`` grows within one width, the smallest ``N`` of
-each width sets that width's worst case. Once the generator has paused with more than 12 entries
+each width sets that width's worst case, and the reference model computes it there
+(``march_model_check`` in ``make test``). Once the generator has paused with more than 12 entries
 queued, the queue can fall by at most 4 before the next pause, so it never runs dry. The queue is
 therefore 16 entries for every shape, and it is not sized per shape.
 
@@ -1106,8 +1107,9 @@ Fault table
 
 The analysis sees every failing compared read of a raw-mode run with capture enabled, one per
 cycle, whether or not its fail record reaches the FIFO. Reads suppressed by a diagnostic rerun are
-not seen again. A read is placed by its physical row (see `Macro ports`_; spare row ``k`` is row
-``depth / mux + k`` of the raw space) and its failing IO vector over ``W + C`` IOs.
+not seen again. A read is placed by its physical row and its failing IO vector over ``W + C`` IOs.
+Physical rows are as in `Macro ports`_, and spare row ``k`` is row ``depth / mux + k`` of the raw
+space.
 
 * The table keeps, for each tracked main row, its physical row and the OR of its failing IO vectors,
   a fail count per row, and a count of distinct faulty main rows per IO. Each spare row has its own
@@ -1276,7 +1278,7 @@ Offset   Name         Access  Reset    Fields
 =======  ===========  ======  =======  ==============================================================
 0xE00    FUSE_STATUS  RO      0        [1:0] fuse state, [2] busy, [3] programmed since reset, [7:4] error code of the last load or programming, [25:16] records of the last load or programming
 0xE04    FUSE_CYCLES  RO      0        cycles of the last load, from its start to its end
-0xE08    FUSE_VERIFY  RO      0        [31] valid, [9:0] fuse word address of the first word that read back wrong in the last programming; cleared when a programming starts
+0xE08    FUSE_VERIFY  RO      0        [31] valid, [9:0] fuse word address of the first word that read back wrong in the last programming, cleared when a programming starts
 =======  ===========  ======  =======  ==============================================================
 
 Error codes: 0 none, 1 CRC mismatch, 2 bad header, 3 bad count, 4 record order, 5 bad record, 6
@@ -1327,7 +1329,7 @@ Online registers and commands
 =======  ===============  ======  ===========  ==========================================================
 Offset   Name             Access  Reset        Fields
 =======  ===============  ======  ===========  ==========================================================
-0xD00    ONLINE_CTRL      RWS     0x0004_0010  [15:0] rate, idle cycles between word tests of a collar; [23:16] steal threshold in cycles
+0xD00    ONLINE_CTRL      RWS     0x0004_0010  [15:0] rate (idle cycles between word tests of a collar), [23:16] steal threshold in cycles
 0xD04    ONLINE_MASK_LO   RWS     0            collars 0 to 31
 0xD08    ONLINE_MASK_HI   RWS     0            collars 32 to 63
 0xD0C    ONLINE_STATUS    RO      0            [0] active, [1] error, [7:2] first failing collar, [31:16] completed passes, summed over collars, saturating

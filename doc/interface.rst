@@ -215,8 +215,9 @@ REG_ACCESS and the first request to the core are undefined.
 
 ``trst_n`` resets the TAP domain: the TAP controller goes to Test-Logic-Reset, the IR loads
 IDCODE, and the TAP half of the bridge is cleared. While ``trst_n`` is low the TAP ignores TMS and
-TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the same effect on the
-bridge. Both are called a TAP reset. A TAP reset alone never changes core state. What it does to a
+TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the same effect on a TAP
+register access, but clears the TAP half of the bridge only from a known state (see above). Both are
+called a TAP reset. A TAP reset alone never changes core state. What it does to a
 TAP register access, and when the core still performs that access, is stated in
 `Register access protocol`_.
 
@@ -618,7 +619,8 @@ Reject and lost:
   outstanding and no report pending leaves lost at 0.
 * A TAP reset before the rising edge that leaves Capture-DR, also one between the falling and the
   rising edge in Capture-DR, means that no capture happened. A held result is dropped, a pending
-  report stays pending, and the next capture after the reset shows lost 1 and ready 0.
+  report stays pending, and the next capture after the reset shows ready 0, with lost 1 when an
+  access was outstanding or a report was pending.
 * The lost report stays until a capture takes it. Resets of either domain that come one after the
   other keep it, and resets that come together clear it (see `Resets`_).
 * A start after a TAP reset is accepted and performed once, even while the core is still finishing
@@ -734,8 +736,8 @@ Program  Name                 Elements
 2        Checkerboard (4N)    ⇕(w0); ⇕(r0); ⇕(w1); ⇕(r1), all with the checkerboard background
 =======  ===================  ================================================================
 
-The BIST reference document, in its section on common test algorithms, prints the 14N sequence under
-the March C- name as well as in its March C+ section. We take the 10N form for March C- and the 14N
+*Innovative Design and Application of a High-Reliability SRAM Built-In Self-Test Circuit* prints the
+14N sequence under the March C- name in section 3.1.2, as well as for March C+ in section 3.2.1. We take the 10N form for March C- and the 14N
 form for March C+. Every built-in element uses binary row-fast addressing, and March C- and C+ use
 the solid background.
 
@@ -847,7 +849,8 @@ what matters is the shortfall of a window: the number of cycles in it minus the 
 among the window's four states per cycle. The worst shortfall over every window of the exact up
 and down sequences, for every ``N`` from 64 to 65,568, is 4 addresses, at ``N`` from 65,537 to
 65,568. Because the shortfall can only fall as ``N`` grows within one width, the smallest ``N`` of
-each width sets that width's worst case. Once the generator has paused with more than 12 entries
+each width sets that width's worst case, and the reference model computes it there
+(``march_model_check`` in ``make test``). Once the generator has paused with more than 12 entries
 queued, the queue can fall by at most 4 before the next pause, so it never runs dry. The queue is
 therefore 16 entries for every shape, and it is not sized per shape.
 
@@ -1077,7 +1080,7 @@ Shadow write during a run                                       Shadow changes, 
 RUN and shadow write in one cycle (two masters)                 RUN latches the shadow with or without the write (order free).
 TAP start while an access is outstanding                        Rejected, outstanding access unaffected.
 TAP reset during an access                                      Performed once if the core had started it, else never, result discarded, lost bit set (see `Register access protocol`_).
-TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost.
+TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost if an access was outstanding.
 Core reset during a TAP access                                  Reported lost, also when its answer was on the way, and core state is reset either way. A result already held is kept.
 TAP reset and core reset together                               Bridge as at power-up, no report kept, no access after the resets (see `Resets`_).
 Functional request while the collar is in test mode             Not accepted until the test has ended.
@@ -1104,8 +1107,9 @@ Fault table
 
 The analysis sees every failing compared read of a raw-mode run with capture enabled, one per
 cycle, whether or not its fail record reaches the FIFO. Reads suppressed by a diagnostic rerun are
-not seen again. A read is placed by its physical row (see `Macro ports`_; spare row ``k`` is row
-``depth / mux + k`` of the raw space) and its failing IO vector over ``W + C`` IOs.
+not seen again. A read is placed by its physical row and its failing IO vector over ``W + C`` IOs.
+Physical rows are as in `Macro ports`_, and spare row ``k`` is row ``depth / mux + k`` of the raw
+space.
 
 * The table keeps, for each tracked main row, its physical row and the OR of its failing IO vectors,
   a fail count per row, and a count of distinct faulty main rows per IO. Each spare row has its own
@@ -1274,7 +1278,7 @@ Offset   Name         Access  Reset    Fields
 =======  ===========  ======  =======  ==============================================================
 0xE00    FUSE_STATUS  RO      0        [1:0] fuse state, [2] busy, [3] programmed since reset, [7:4] error code of the last load or programming, [25:16] records of the last load or programming
 0xE04    FUSE_CYCLES  RO      0        cycles of the last load, from its start to its end
-0xE08    FUSE_VERIFY  RO      0        [31] valid, [9:0] fuse word address of the first word that read back wrong in the last programming; cleared when a programming starts
+0xE08    FUSE_VERIFY  RO      0        [31] valid, [9:0] fuse word address of the first word that read back wrong in the last programming, cleared when a programming starts
 =======  ===========  ======  =======  ==============================================================
 
 Error codes: 0 none, 1 CRC mismatch, 2 bad header, 3 bad count, 4 record order, 5 bad record, 6
@@ -1325,7 +1329,7 @@ Online registers and commands
 =======  ===============  ======  ===========  ==========================================================
 Offset   Name             Access  Reset        Fields
 =======  ===============  ======  ===========  ==========================================================
-0xD00    ONLINE_CTRL      RWS     0x0004_0010  [15:0] rate, idle cycles between word tests of a collar; [23:16] steal threshold in cycles
+0xD00    ONLINE_CTRL      RWS     0x0004_0010  [15:0] rate (idle cycles between word tests of a collar), [23:16] steal threshold in cycles
 0xD04    ONLINE_MASK_LO   RWS     0            collars 0 to 31
 0xD08    ONLINE_MASK_HI   RWS     0            collars 32 to 63
 0xD0C    ONLINE_STATUS    RO      0            [0] active, [1] error, [7:2] first failing collar, [31:16] completed passes, summed over collars, saturating

@@ -190,9 +190,10 @@ after a core reset alone:
   (``rd_en`` and ``wr_en`` low), and ``fuse_req_valid`` is low. Reads accepted before the reset and not yet returned never return.
   The fuse array shares ``rst_n`` with the core, so no response to a fuse read or write accepted
   before the reset returns after it. The fuse controller counts its outstanding responses from 0
-  after the reset, and an array that still answered a write accepted before it would leave the
-  power-up load waiting.
-  Macro contents are not reset. A test cut by the reset leaves its partial pattern in the macro.
+  after the reset, and an array that still answered a read or a write accepted before it would
+  leave the power-up load waiting.
+  Macro contents are not reset. A test cut by the reset leaves its partial pattern in the macro,
+  and an online hold window cut by it can leave its word inverted (see `Port sharing`_).
 * Every register, the FIFO and its overflow count, the interrupt state, the scheduler, the program
   store and every collar return to their reset values. ``irq``, ``keyon_done`` and ``keyon_pass``
   are low. Any run, key-on test or diagnostic stall ends without a result.
@@ -659,9 +660,16 @@ transfer then completes at most 2 cycles plus those wait states later than it wo
 A capture takes the result at the rising edge that leaves Capture-DR, so a TAP reset later in that
 scan (in Shift-DR, for example) loses the shifted result without a report. The same holds for an
 access dropped by resets together. REG_ACCESS has no busy bit, so after either a capture showing
-ready 0 and lost 0 cannot tell an access in progress from none. A host that resets the TAP during
-its own scan, or resets both domains together, therefore treats the access as lost and starts it
-again instead of polling for it.
+ready 0 and lost 0 cannot tell an access in progress from none. A host therefore never polls for an
+access across such a reset:
+
+* After a TAP reset during its own scan, a capture with ready 0 and lost 0 (and no start since)
+  means that the scan's capture took the result. The access was performed and only its result is
+  lost. The host repeats a read, but does not repeat an access with an effect (FIFO_POP, a
+  write-one-to-clear, a command), whose effect it reads back instead (FIFO_STATUS and FIFO_HEAD_*,
+  the status registers). A capture with lost 1 follows the rules above.
+* After resets of both domains together, the core state is reset and the host starts the access
+  again.
 
 A host that never starts while an access is outstanding never sees rejected, and its access
 succeeded exactly when the capture shows ready 1, error 0 and lost 0. Collar window
@@ -1022,7 +1030,10 @@ Diagnostic mode (GROUP_CFG diagnostic 1) never drops a record and never repeats 
   performed back to back. The local queue holds every read that can be in flight at one access per
   cycle plus the reads of one address, so a collar whose queue is empty never stalls.
 * When the FIFO is full, records from diagnostic collars wait, while records from production collars
-  of other groups are still taken and dropped.
+  of other groups are still dropped and counted. The records of all collars merge through one
+  round-robin tree, and a diagnostic record waiting at its root holds the tree. A production
+  record is then dropped at its collar's local queue (DROP_COUNT) once that queue fills, instead of
+  at the FIFO. Either way FIFO_OVERFLOW counts it once, and the collar's test goes on.
 * When room returns, the collar reruns its program at speed from element 0 with capture suppressed.
   Suppressed reads are not compared and make no record. When it reaches the first operation that it
   had not performed before the stall, capture turns on again and the run continues.
@@ -1402,5 +1413,8 @@ first. Steals are counted over both ports jointly: once an access waits because 
 further steal is made on either port until every waiting functional access is accepted. Accesses to
 different addresses may be accepted in either order.
 
-A core reset during a held window can leave that one word inverted, because the functional logic
-is reset by the same ``rst_n``. A RUN or KEYON is rejected while online test is enabled.
+A core reset during a held window can leave that one word inverted. This is allowed because the
+functional logic is reset by the same ``rst_n``. A system that keeps memory contents over a core reset must first stop the online test
+(ONLINE_STOP, then wait for STATUS ONLINE_ACTIVE low) and then assert ``rst_n``.
+
+A RUN or KEYON is rejected while online test is enabled.

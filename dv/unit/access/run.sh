@@ -24,11 +24,12 @@ for build in $builds; do
     }
   for seed in $seeds; do
     log="$dir/run_seed$seed.log"
-    "$dir/tb_access" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || true
-    if grep -q "^PASS" "$log"; then
+    sim_rc=0
+    "$dir/tb_access" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || sim_rc=$?
+    if [ "$sim_rc" = 0 ] && grep -q "^PASS" "$log"; then
       echo "seed $seed: $(grep -m1 '^PASS' "$log")"
     else
-      echo "seed $seed: FAIL tb_access build $build, see $log"
+      echo "seed $seed: FAIL tb_access build $build (exit $sim_rc), see $log"
       grep -m3 -E "^FAIL|ERROR|Assertion|%Error" "$log" || true
       status=1
       [ -n "${FAIL_FAST:-}" ] && break 2

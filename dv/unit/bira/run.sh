@@ -18,11 +18,12 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   echo "FAIL tb_amb_bira: $(grep -m1 -E '%Error|error:' "$out/build.log")"
   exit 1
 fi
-"$out/obj/tb" +verilator+seed+1 +verilator+rand+reset+2 >"$out/run.log" 2>&1
+sim_rc=0
+"$out/obj/tb" +verilator+seed+1 +verilator+rand+reset+2 >"$out/run.log" 2>&1 || sim_rc=$?
 grep -E '^(pass|ERROR)|maps,' "$out/run.log" | head -n 200
-if grep -q "^PASS tb_amb_bira" "$out/run.log"; then
+if [ "$sim_rc" = 0 ] && grep -q "^PASS tb_amb_bira" "$out/run.log"; then
   echo "PASS tb_amb_bira"
 else
-  echo "FAIL tb_amb_bira: $(grep -m1 -E '^FAIL|ERROR|%Error|%Fatal' "$out/run.log")"
+  echo "FAIL tb_amb_bira (exit $sim_rc): $(grep -m1 -E '^FAIL|ERROR|%Error|%Fatal' "$out/run.log")"
   exit 1
 fi

@@ -39,11 +39,12 @@ run() {
     status=1
     return
   fi
-  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1
-  if grep -q "^PASS $top" "$dir/run.log"; then
+  sim_rc=0
+  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1 || sim_rc=$?
+  if [ "$sim_rc" = 0 ] && grep -q "^PASS $top" "$dir/run.log"; then
     echo "PASS $top"
   else
-    echo "FAIL $top: $(grep -m1 -E '^FAIL|ERROR|%Error' "$dir/run.log")"
+    echo "FAIL $top (exit $sim_rc): $(grep -m1 -E '^FAIL|ERROR|%Error' "$dir/run.log")"
     status=1
   fi
 }

@@ -14,11 +14,12 @@ if ! verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -
   echo "FAIL engine unit: $(grep -m1 -E '%Error|error:' "$out/build.log")"
   exit 1
 fi
-"$out/obj/amb_engine_tb" "$@" >"$out/run.log" 2>&1
+sim_rc=0
+"$out/obj/amb_engine_tb" "$@" >"$out/run.log" 2>&1 || sim_rc=$?
 grep -E '\] (ERROR|.* (pass|FAIL):)' "$out/run.log"
-if grep -q "^amb_engine_tb: PASS" "$out/run.log"; then
+if [ "$sim_rc" = 0 ] && grep -q "^amb_engine_tb: PASS" "$out/run.log"; then
   echo "PASS engine unit"
 else
-  echo "FAIL engine unit: $(grep -m1 -E 'ERROR|%Error|%Fatal' "$out/run.log")"
+  echo "FAIL engine unit (exit $sim_rc): $(grep -m1 -E 'ERROR|%Error|%Fatal' "$out/run.log")"
   exit 1
 fi

@@ -21,11 +21,12 @@ for config in "16 64 1" "64 64 2" "1 64 3" "5 8 4"; do
     [ -n "${FAIL_FAST:-}" ] && break
     continue
   fi
-  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1
-  if grep -q "^TEST PASSED" "$dir/run.log"; then
+  sim_rc=0
+  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1 || sim_rc=$?
+  if [ "$sim_rc" = 0 ] && grep -q "^TEST PASSED" "$dir/run.log"; then
     echo "PASS fifo unit $collars collars depth $depth"
   else
-    echo "FAIL fifo unit $collars collars depth $depth: $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
+    echo "FAIL fifo unit $collars collars depth $depth (exit $sim_rc): $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
     status=1
     [ -n "${FAIL_FAST:-}" ] && break
   fi

@@ -16,10 +16,11 @@ if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
   echo "FAIL amb_model_selftest build: $(grep -m1 -E '%Error|error:' "$out/build.log")"
   exit 1
 fi
-"$out/obj/tb" +verilator+seed+1 +verilator+rand+reset+2 >"$out/run.log" 2>&1
-if grep -q "^PASS amb_model_selftest" "$out/run.log" && ! grep -q -E '^FAIL|%Error|%Fatal' "$out/run.log"; then
+sim_rc=0
+"$out/obj/tb" +verilator+seed+1 +verilator+rand+reset+2 >"$out/run.log" 2>&1 || sim_rc=$?
+if [ "$sim_rc" = 0 ] && grep -q "^PASS amb_model_selftest" "$out/run.log" && ! grep -q -E '^FAIL|%Error|%Fatal' "$out/run.log"; then
   echo "PASS amb_model_selftest"
 else
-  echo "FAIL amb_model_selftest: $(grep -m1 -E '^FAIL|%Error|%Fatal' "$out/run.log")"
+  echo "FAIL amb_model_selftest (exit $sim_rc): $(grep -m1 -E '^FAIL|%Error|%Fatal' "$out/run.log")"
   exit 1
 fi

@@ -31,12 +31,13 @@ run() {
     status=1
     return
   fi
-  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" >"$dir/run.log" 2>&1
+  sim_rc=0
+  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" >"$dir/run.log" 2>&1 || sim_rc=$?
   grep -E "worst|passes|seed|stuck" "$dir/run.log" | sed 's/^/  /'
-  if grep -q "^PASS $top" "$dir/run.log"; then
+  if [ "$sim_rc" = 0 ] && grep -q "^PASS $top" "$dir/run.log"; then
     echo "PASS $top"
   else
-    echo "FAIL $top: $(grep -m1 -E '^FAIL|ERROR|%Error' "$dir/run.log")"
+    echo "FAIL $top (exit $sim_rc): $(grep -m1 -E '^FAIL|ERROR|%Error' "$dir/run.log")"
     status=1
   fi
 }

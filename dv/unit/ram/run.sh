@@ -20,11 +20,12 @@ for config in "64 195 1" "32 150 2" "128 40 3" "256 70 4" "512 100 5"; do
     status=1
     continue
   fi
-  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1
-  if grep -q "^TEST PASSED" "$dir/run.log"; then
+  sim_rc=0
+  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$dir/run.log" 2>&1 || sim_rc=$?
+  if [ "$sim_rc" = 0 ] && grep -q "^TEST PASSED" "$dir/run.log"; then
     echo "PASS ram unit ${depth}x${width}: $(sed -n 's/^TEST PASSED [^:]*: //p' "$dir/run.log")"
   else
-    echo "FAIL ram unit ${depth}x${width}: $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
+    echo "FAIL ram unit ${depth}x${width} (exit $sim_rc): $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
     status=1
   fi
 done

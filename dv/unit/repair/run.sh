@@ -31,12 +31,13 @@ for build in $builds; do
     [ -n "${FAIL_FAST:-}" ] && break
     continue
   fi
-  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" >"$dir/run.log" 2>&1
+  sim_rc=0
+  "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" >"$dir/run.log" 2>&1 || sim_rc=$?
   grep '^INFO' "$dir/run.log"
-  if grep -q "^PASS tb_amb_repair build $build" "$dir/run.log"; then
+  if [ "$sim_rc" = 0 ] && grep -q "^PASS tb_amb_repair build $build" "$dir/run.log"; then
     echo "PASS tb_amb_repair build $build"
   else
-    echo "FAIL tb_amb_repair build $build: $(grep -m1 -E '^FAIL|ERROR|%Error' "$dir/run.log")"
+    echo "FAIL tb_amb_repair build $build (exit $sim_rc): $(grep -m1 -E '^FAIL|ERROR|%Error' "$dir/run.log")"
     status=1
     [ -n "${FAIL_FAST:-}" ] && break
   fi

@@ -20,11 +20,12 @@ for build in ${SCHED_BUILDS:-0 99 98}; do
     [ -n "${FAIL_FAST:-}" ] && break
     continue
   fi
-  "$dir/obj/tb" >"$dir/run.log" 2>&1
-  if grep -q "^TEST PASSED" "$dir/run.log"; then
+  sim_rc=0
+  "$dir/obj/tb" >"$dir/run.log" 2>&1 || sim_rc=$?
+  if [ "$sim_rc" = 0 ] && grep -q "^TEST PASSED" "$dir/run.log"; then
     echo "PASS sched unit build $build"
   else
-    echo "FAIL sched unit build $build: $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
+    echo "FAIL sched unit build $build (exit $sim_rc): $(grep -m1 -E '^TEST FAILED|ERROR|%Error' "$dir/run.log")"
     status=1
     [ -n "${FAIL_FAST:-}" ] && break
   fi

@@ -228,7 +228,7 @@ build and every unit bench still runs in CI. A run moved only where all of these
   the coverage figure and the cover bins do not depend on the moved runs.
 * Every build still compiles and runs at least one top-level test in CI.
 * No moved run measures a target on its build, and no mutant or formal proof depends on it.
-* The test is not listed in ``dv/known_issues.txt``.
+* The test is not a failing test of ``dv/known_issues.txt``.
 
 What runs in ``make regress``:
 
@@ -236,16 +236,16 @@ What runs in ``make regress``:
 Runs                                         Why they can move
 ===========================================  ===========================================================================
 build 2: ``march_clean_cm/cp/cb``,           the same tests run on the default build in CI, and build 2 keeps
-``online_intrusion``,                        ``march_dr04_spare_row``, its own test, so the 144-bit, 65,536-word
-``online_window_writes``,                    collar is run in CI by that test alone
-``repair_apply_retest``,
+``online_window_writes``,                    ``march_dr04_spare_row``, its own test, and ``online_intrusion``, which
+``repair_apply_retest``,                     checks the intrusion target on its 144-bit, 65,536-word collar
 ``fuse_program_roundtrip``,
 ``fuse_load_applied``,
 ``repair_spare_row_fault``,
 ``bira_spare_io_row_fault``
 build 4: the same tests but                  the same tests run on the default build in CI, and build 4 keeps
-``fuse_load_applied``, and                   ``march_keyon_throughput`` (one access per cycle on 64 collars) and
+``fuse_load_applied``, and                   ``march_keyon_throughput`` (one access per cycle on 64 collars),
 ``online_1r1w_order``                        ``fuse_load_applied`` (the 64-collar load time in the measured results)
+                                             and ``online_intrusion`` (the intrusion target on 64 collars)
 ``tb_access`` on build 4                     the bench runs on builds 0 and 1 in CI with the same seeds, and the
                                              64-collar status roll-up runs in CI in the build 4 tests
 ``tb_amb_repair`` on builds 3 and 4          the bench runs on build 0 in CI, which has the longest chain and the load

@@ -198,12 +198,13 @@ after a core reset alone:
   store and every collar return to their reset values. ``irq``, ``keyon_done`` and ``keyon_pass``
   are low. Any run, key-on test or diagnostic stall ends without a result.
 * The TAP controller, its IR and any scan in progress are not affected. A TAP register access
-  whose request was at the core is answered as lost (see `Register access protocol`_). This
+  whose request was at the core is answered as lost when the core leaves reset, and the capture
+  then shows ready 1, lost 1, error 0 and rdata 0 (see `Register access protocol`_). This
   includes an access whose answer was on its way to the TAP side when the reset came, because the
   TAP side takes no answer from the moment the core reset is asserted until the second rising edge
-  of TCK after the core leaves reset. A result that the TAP side already holds is kept and captured
-  as usual, with lost 0, because the access was performed. The STATUS data register shows bit 31
-  low.
+  of TCK after the core leaves reset. An answer that the TAP side already holds is kept and
+  captured as usual: the result of a performed access with lost 0, or the lost answer of an earlier
+  core reset with lost 1. The STATUS data register shows bit 31 low.
 * After the core leaves reset the fuse load runs (see `Power-up load`_), and the key-on strap is
   sampled (see `Key-on test`_). When ``keyon_req`` is low, functional ``ready`` rises when the load
   ends. With a blank fuse array answering reads with a latency of 4 cycles, that is no later than 16

@@ -17,6 +17,7 @@ package amb_tests_pkg;
 `ifdef AMB_MARCH_TESTS
   `include "cover_tests.svh"
   `include "tap_reset_tests.svh"
+  `include "tap_audit_tests.svh"
 `endif
 
 endpackage

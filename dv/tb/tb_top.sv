@@ -247,6 +247,7 @@ module tb_top
 `ifdef AMB_MARCH_TESTS
     if (test == null) test = amb_cover_test_create(name);
     if (test == null) test = amb_tap_reset_test_create(name);
+    if (test == null) test = amb_tap_audit_test_create(name);
 `endif
     return test;
   endfunction

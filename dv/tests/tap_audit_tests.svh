@@ -1,0 +1,263 @@
+// Top-level tests of single stated TAP capture outcomes under core resets, TAP resets and both.
+
+// SHARED HELPERS
+class amb_tap_audit_test extends amb_tap_reset_test;
+  logic [31:0] window_value;  // collar window word that a TAP window read returns
+
+  function logic [TAP_ACCESS_W-1:0] cap_word(input bit ready, input bit error, input bit lost,
+                                             input logic [31:0] data);
+    return {data, 14'h0, lost, 1'b0, error, ready};
+  endfunction
+
+  task automatic expect_word(input string what, input string which, input amb_tap_cap_t cap,
+                             input logic [TAP_ACCESS_W-1:0] word);
+    check(cap.raw == word, $sformatf(
+          "%s: %s capture shows 0x%013h, expected 0x%013h", what, which, cap.raw, word));
+  endtask
+
+  // Error bit of a TAP POP that the core performs now
+  function bit pop_error();
+    return !(fifo_loaded && popped < expected.size());
+  endfunction
+
+  // Answer that a TAP access performed now is captured with
+  task automatic held_answer(input kind_e kind, output bit error, output logic [31:0] data);
+    error = kind == KIND_POP ? pop_error() : 1'b0;
+    data  = '0;
+    if (kind == KIND_WINDOW) begin
+      reg_read(target(KIND_WINDOW), window_value);
+      check(!last_err, "APB collar window read answered PSLVERR");
+      data = window_value;
+    end
+  endtask
+
+  // Start from the TAP and return at the falling TCK edge in Update-DR, where the access starts,
+  // with TMS low so that Run-Test/Idle follows
+  task automatic launch(input kind_e kind, input logic [31:0] value, input string what,
+                        output longint unsigned start_time);
+    amb_tap_cap_t prior;
+    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.access_scan(1'b1, kind != KIND_WINDOW, target(kind), value, prior, 1'b1);
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what, prior.raw
+          ));
+    @(negedge env.vif.tck);
+    start_time  = $time;
+    env.vif.tms = 1'b0;
+  endtask
+
+  // Latest take of a request by the core, from the Update-DR falling edge
+  function longint unsigned take_bound();
+    return 3 * longint'(env.vif.tck_half_ps) + 4 * clk_ps;
+  endfunction
+
+  task automatic release_core_after_edge();
+    @(posedge env.vif.tck);
+    #1000;
+    env.vif.rst_n = 1'b1;
+    note_core_reset();
+  endtask
+endclass
+
+// CORE RESET ALONE ON A TAP ACCESS
+// A request that is at the core, or that rises while the core is in reset, is answered lost when
+// the core leaves reset: the capture shows ready 1, lost 1, error 0 and rdata 0, and the access is
+// never performed. Captures during the reset show ready 0, or a result held before it with lost 0.
+// A core reset during the shift of a capture changes neither the shifted word nor the IR.
+class amb_test_tap_core_lost extends amb_tap_audit_test;
+  localparam int unsigned CORE_LONG = 60;  // cycles of a core reset that a request rises in
+  localparam int unsigned LOW = 8;  // cycles of a core reset pulse
+
+  task automatic expect_lost_answer(input string what);
+    amb_tap_cap_t cap;
+    env.tap.select_ir(IR_REG_ACCESS);
+    first_capture(cap);
+    expect_word(what, "first", cap, cap_word(1'b1, 1'b0, 1'b1, '0));
+    first_capture(cap);
+    expect_word(what, "second", cap, '0);
+  endtask
+
+  task automatic expect_state(input string what);
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  // Core reset 1 ns after the Update-DR falling edge, ahead of any take, for CORE_LONG cycles
+  task automatic raised_trial(input kind_e kind);
+    string what;
+    longint unsigned start_time;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf("TAP %s, core reset from 1 ns after its Update-DR for %0d cycles", kind.name(),
+                     CORE_LONG);
+    launch(kind, 32'h1200 + 32'(trials), what, start_time);
+    #1000;
+    env.assert_core_reset();
+    wait_clk(CORE_LONG);
+    release_core_after_edge();
+    env.tap.idle_edges(GAP);
+    expect_lost_answer(what);
+    expect_state(what);
+  endtask
+
+  // The whole start scan and one capture scan while the core is in reset
+  task automatic in_reset_trial(input kind_e kind);
+    string what;
+    longint unsigned start_time;
+    amb_tap_cap_t cap;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf("TAP %s started and polled while the core is in reset", kind.name());
+    @(negedge env.vif.clk);
+    env.assert_core_reset();
+    launch(kind, 32'h1280 + 32'(trials), what, start_time);
+    env.tap.idle_edges(1);
+    first_capture(cap);
+    check(env.vif.rst_n === 1'b0, $sformatf("%s: core left reset during the scans", what));
+    check(!cap.ready && !cap.error && !cap.rejected && cap.raw[17:4] == 0 && cap.data == 0,
+          $sformatf("%s: capture in the core reset shows 0x%013h, expected ready 0", what, cap.raw
+          ));
+    info($sformatf("%s: capture in the core reset shows lost %0d", what, cap.lost));
+    release_core_after_edge();
+    env.tap.idle_edges(GAP);
+    expect_lost_answer(what);
+    expect_state(what);
+  endtask
+
+  // A TAP window read that the core has taken and is still performing, since its wait states
+  // last past the reset
+  task automatic taken_trial(input int unsigned after_ps);
+    string what;
+    longint unsigned start_time;
+    longint unsigned earliest_end;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf("TAP window read, core reset %0d ps after its latest take", after_ps);
+    launch(KIND_WINDOW, '0, what, start_time);
+    earliest_end = start_time + 3 * longint'(env.vif.tck_half_ps) +
+        (longint'(window_wait) - 1) * clk_ps;
+    #(take_bound() + after_ps);
+    env.assert_core_reset();
+    check($time < earliest_end, $sformatf(
+          "%s: reset after the earliest end of the window read", what));
+    wait_clk(LOW);
+    release_core_after_edge();
+    env.tap.idle_edges(GAP);
+    expect_lost_answer(what);
+    expect_state(what);
+  endtask
+
+  // A result held at the TAP side, captured during a core reset
+  task automatic held_trial(input kind_e kind);
+    string what;
+    bit error;
+    logic [31:0] data;
+    amb_tap_cap_t cap;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf("held result of a TAP %s captured in a core reset", kind.name());
+    held_answer(kind, error, data);
+    hold_result(kind, 32'h12C0 + 32'(trials), what);
+    @(posedge env.vif.tck);
+    #1000;
+    env.assert_core_reset();
+    env.tap.select_ir(IR_REG_ACCESS);
+    first_capture(cap);
+    expect_word(what, "first", cap, cap_word(1'b1, error, 1'b0, data));
+    first_capture(cap);
+    expect_word(what, "second", cap, '0);
+    check(env.vif.rst_n === 1'b0, $sformatf("%s: core left reset during the scans", what));
+    release_core_after_edge();
+    env.tap.idle_edges(GAP);
+    first_capture(cap);
+    expect_word(what, "after the reset", cap, '0);
+    expect_state(what);
+  endtask
+
+  // A core reset pulse in Shift-DR of the scan whose capture took a held result
+  task automatic scan_trial(input kind_e kind);
+    string what;
+    bit error;
+    logic [31:0] data;
+    amb_tap_cap_t cap;
+    longint unsigned reset_time;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf("core reset in Shift-DR of the capture of a held TAP %s", kind.name());
+    held_answer(kind, error, data);
+    hold_result(kind, 32'h1340 + 32'(trials), what);
+    env.tap.select_ir(IR_REG_ACCESS);
+    fork
+      first_capture(cap);
+      begin
+        // Select-DR, Capture-DR and Shift-DR take the first three edges
+        repeat (12) @(posedge env.vif.tck);
+        #1000;
+        reset_time = $time;
+        env.assert_core_reset();
+        wait_clk(LOW);
+        env.vif.rst_n = 1'b1;
+        note_core_reset();
+      end
+    join
+    check(reset_time < $time - 30 * longint'(env.vif.tck_half_ps), $sformatf(
+          "%s: core reset not inside the shift", what));
+    expect_word(what, "shifted", cap, cap_word(1'b1, error, 1'b0, data));
+    env.tap.idle_edges(GAP);
+    first_capture(cap);
+    expect_word(what, "next", cap, '0);
+    expect_state(what);
+  endtask
+
+  // Two core resets edges apart, the request raised inside the first
+  task automatic pair_trial(input kind_e kind, input int unsigned edges);
+    string what;
+    longint unsigned start_time;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf(
+        "TAP %s, request raised in a core reset, second core reset %0d edges later",
+        kind.name(),
+        edges
+    );
+    launch(kind, 32'h1380 + 32'(trials), what, start_time);
+    #1000;
+    env.assert_core_reset();
+    wait_clk(CORE_LONG);
+    release_core_after_edge();
+    repeat (edges) @(posedge env.vif.tck);
+    #5000;
+    env.assert_core_reset();
+    wait_clk(LOW);
+    release_core_after_edge();
+    env.tap.idle_edges(GAP);
+    expect_lost_answer(what);
+    expect_state(what);
+  endtask
+
+  virtual task run();
+    kind_e kinds[3] = '{KIND_POP, KIND_WRITE, KIND_WINDOW};
+    setup(1'b0);
+    info($sformatf("APB waits alone: %0d local, %0d collar window", idle_wait[0], window_wait));
+    check(window_wait >= 7, $sformatf(
+          "collar window read waits %0d cycles, too few to hold a core reset inside a TAP one",
+          window_wait
+          ));
+    for (int p = 0; p < 2; p++) foreach (kinds[k]) raised_trial(kinds[k]);
+    foreach (kinds[k]) in_reset_trial(kinds[k]);
+    for (int p = 0; p < 3; p++) taken_trial(200 + 400 * p);
+    foreach (kinds[k]) held_trial(kinds[k]);
+    foreach (kinds[k]) scan_trial(kinds[k]);
+    for (int unsigned edges = 0; edges < GAP; edges++)
+      pair_trial(edges % 2 == 0 ? KIND_WRITE : KIND_POP, edges);
+  endtask
+endclass
+
+function automatic amb_test_base amb_tap_audit_test_create(string name);
+  case (name)
+    "tap_core_lost": begin
+      amb_test_tap_core_lost t = new();
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -252,10 +252,202 @@ class amb_test_tap_core_lost extends amb_tap_audit_test;
   endtask
 endclass
 
+// TRST_N AFTER THE CORE TOOK A TAP POP OR WRITE
+// An APB collar window read set up just ahead of the second rising TCK edge after the Update-DR
+// holds the TAP access at the core after its start. trst_n falls past the stated start bound and
+// before the window read ends, so the core has started the access and not finished it. The access
+// is performed exactly once, the next capture shows lost alone, the window read is not delayed,
+// and an APB read of ID set up in the cycle after the window read waits for the TAP access and
+// ends at most 3 cycles later than alone.
+class amb_test_tap_reset_taken extends amb_tap_audit_test;
+  int unsigned pair_alone[2];  // waits of the window read and of the ID read behind it, alone
+
+  // An APB collar window read and, back to back in the cycle after it completes, a read of ID.
+  // The first setup phase is at the next falling clock edge.
+  task automatic apb_pair(output logic [31:0] rdata[2], output bit err[2],
+                          output longint unsigned setup_time, output longint unsigned ends[2],
+                          output int unsigned waited[2]);
+    logic [15:0] addrs[2];
+    addrs = '{target(KIND_WINDOW), REG_ID};
+    for (int k = 0; k < 2; k++) begin
+      longint unsigned setup_cycle;
+      @(negedge env.vif.clk);
+      if (k == 0) setup_time = $time;
+      setup_cycle = env.vif.cycle;
+      env.vif.psel = 1'b1;
+      env.vif.penable = 1'b0;
+      env.vif.pwrite = 1'b0;
+      env.vif.paddr = addrs[k];
+      env.vif.pstrb = 4'h0;
+      @(negedge env.vif.clk);
+      env.vif.penable = 1'b1;
+      forever begin
+        #1;
+        if (env.vif.pready === 1'b1) break;
+        if (env.vif.cycle - setup_cycle > 200) begin
+          error($sformatf("APB read of 0x%04h hung", addrs[k]));
+          break;
+        end
+        @(negedge env.vif.clk);
+      end
+      rdata[k] = env.vif.prdata;
+      err[k] = env.vif.pslverr;
+      ends[k] = env.vif.cycle;
+      waited[k] = int'(ends[k] - setup_cycle);
+    end
+    @(negedge env.vif.clk);
+    env.apb.idle_pins();
+  endtask
+
+  task automatic measure_pair();
+    logic [31:0] rdata[2];
+    bit err[2];
+    longint unsigned setup_time;
+    longint unsigned ends[2];
+    int unsigned waited[2];
+    pair_alone = '{0, 0};
+    repeat (4) begin
+      apb_pair(rdata, err, setup_time, ends, waited);
+      check(!err[0] && !err[1] && rdata[1] == ID_VALUE, "APB reads alone answered wrongly");
+      if (pair_alone[1] != 0)
+        check(waited[1] == pair_alone[1], $sformatf(
+              "APB read of ID behind a window read waits %0d and %0d cycles alone",
+              waited[1],
+              pair_alone[1]
+              ));
+      foreach (waited[k]) if (waited[k] > pair_alone[k]) pair_alone[k] = waited[k];
+    end
+    check(pair_alone[0] <= window_wait, $sformatf(
+          "window read of a pair waits %0d cycles, alone %0d", pair_alone[0], window_wait));
+  endtask
+
+  task automatic trial(input kind_e kind, input int unsigned after_edge_ps);
+    string what;
+    logic [31:0] value;
+    logic [31:0] rdata[2];
+    bit err[2];
+    longint unsigned ends[2];
+    int unsigned waited[2];
+    longint unsigned start_time;
+    longint unsigned setup_time;
+    longint unsigned reset_time;
+    longint unsigned reset_cycle;
+    int lead = 3 * int'(env.vif.tck_half_ps) - 2 * int'(clk_ps);
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    value = 32'h1400 + 32'(trials);
+    what = $sformatf(
+        "trst_n %0d ps after the second TCK edge of a TAP %s held behind a window read",
+        after_edge_ps,
+        kind.name()
+    );
+    reg_read(target(KIND_WINDOW), window_value);
+    check(!last_err, "APB collar window read answered PSLVERR");
+    launch(kind, value, what, start_time);
+    fork
+      begin
+        #(lead);
+        apb_pair(rdata, err, setup_time, ends, waited);
+      end
+      begin
+        #(3 * int'(env.vif.tck_half_ps) + int'(after_edge_ps));
+        env.vif.tms = 1'b1;
+        env.vif.trst_n = 1'b0;
+        reset_time = $time;
+        reset_cycle = env.vif.cycle;
+        repeat (TRST_LOW) @(negedge env.vif.clk);
+        env.vif.trst_n = 1'b1;
+        env.tap.note_reset();
+      end
+    join
+
+    // Placement: window read ahead of any take, reset after the stated start bound and before
+    // the window read ends
+    check(setup_time < start_time + 3 * longint'(env.vif.tck_half_ps), $sformatf(
+          "%s: window read set up %0d ps after the Update-DR, not ahead of the start",
+          what,
+          setup_time - start_time
+          ));
+    check(stated_outcome(start_time, reset_time) == OUTCOME_ONCE, $sformatf(
+          "%s: reset %0d ps after the Update-DR, not after the stated start",
+          what,
+          reset_time - start_time
+          ));
+    check(ends[0] > reset_cycle, $sformatf(
+          "%s: window read ended %0d cycles ahead of the reset, TAP access not held",
+          what,
+          reset_cycle - ends[0]
+          ));
+
+    // APB: the window read goes first, the ID read waits for the TAP access
+    check(!err[0] && rdata[0] == window_value && waited[0] <= pair_alone[0], $sformatf(
+          "%s: window read returned 0x%08h, error %0d, in %0d cycles, expected 0x%08h in %0d",
+          what,
+          rdata[0],
+          err[0],
+          waited[0],
+          window_value,
+          pair_alone[0]
+          ));
+    check(!err[1] && rdata[1] == ID_VALUE, $sformatf(
+          "%s: read of ID behind the window read returned 0x%08h, error %0d", what, rdata[1], err[1]
+          ));
+    check(waited[1] > pair_alone[1] && waited[1] <= pair_alone[1] + 3, $sformatf(
+          "%s: read of ID behind the window read waited %0d cycles, alone %0d, expected %0d to %0d",
+          what,
+          waited[1],
+          pair_alone[1],
+          pair_alone[1] + 1,
+          pair_alone[1] + 3
+          ));
+    info($sformatf(
+         "%s: window read waited %0d, read of ID %0d (alone %0d and %0d)",
+         what,
+         waited[0],
+         waited[1],
+         pair_alone[0],
+         pair_alone[1]
+         ));
+
+    wait_clk(DRAIN);
+    performed(kind, value);
+    expect_capture(what, 1'b1);
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  virtual task run();
+    kind_e kinds[2] = '{KIND_POP, KIND_WRITE};
+    int cycle;
+    setup(1'b1);
+    measure_pair();
+    cycle = int'(clk_ps);
+    info($sformatf(
+         "APB waits alone: %0d local, %0d window, pair %0d and %0d",
+         idle_wait[0],
+         window_wait,
+         pair_alone[0],
+         pair_alone[1]
+         ));
+    for (int p = 0; p < 3; p++) begin
+      foreach (kinds[k]) begin
+        trial(kinds[k], 2 * cycle + 200);
+        trial(kinds[k], 3 * cycle);
+        trial(kinds[k], 4 * cycle + 200);
+      end
+    end
+    drain_and_check("at the end");
+  endtask
+endclass
+
 function automatic amb_test_base amb_tap_audit_test_create(string name);
   case (name)
     "tap_core_lost": begin
       amb_test_tap_core_lost t = new();
+      return t;
+    end
+    "tap_reset_taken": begin
+      amb_test_tap_reset_taken t = new();
       return t;
     end
     default: return null;

@@ -440,6 +440,96 @@ class amb_test_tap_reset_taken extends amb_tap_audit_test;
   endtask
 endclass
 
+// TAP RESET IN SHIFT-DR
+// The capture takes the held result or the lost report at the rising edge that leaves
+// Capture-DR, so trst_n after it, from 0 to 49 bits into the shift, loses the shifted word
+// without a report. The bits shifted before the reset are the captured word. While trst_n is
+// low tdo_en stays low, and TMS and TDI are ignored.
+class amb_test_tap_shift_reset extends amb_tap_audit_test;
+  // Capture-DR, the capture edge into Shift-DR, bits shifted, then trst_n held over two TCK
+  // cycles with TMS and TDI toggling, and released with TMS high
+  task automatic shift_then_trst(input int unsigned bits, input string what,
+                                 output logic [63:0] dout);
+    bit tdo_bit;
+    env.tap.to_capture_dr();
+    env.tap.step(1'b0);
+    dout = '0;
+    for (int unsigned i = 0; i < bits; i++) begin
+      env.tap.tick(1'b0, 1'b0, tdo_bit);
+      dout[i] = tdo_bit;
+    end
+    #1000;
+    // tdo_en rises at the first falling edge in Shift-DR
+    if (bits != 0) check(env.vif.tdo_en === 1'b1, $sformatf("%s: tdo_en low in Shift-DR", what));
+    env.vif.trst_n = 1'b0;
+    #1000;
+    check(env.vif.tdo_en === 1'b0, $sformatf("%s: tdo_en high 1 ns into trst_n", what));
+    for (int e = 0; e < 4; e++) begin
+      @(negedge env.vif.tck);
+      env.vif.tms = e[0] == 1'b0;
+      env.vif.tdi = e[0];
+      #1000;
+      check(env.vif.tdo_en === 1'b0, $sformatf("%s: tdo_en high while trst_n is low", what));
+    end
+    @(negedge env.vif.tck);
+    env.vif.tms = 1'b1;
+    env.vif.tdi = 1'b0;
+    #1000;
+    env.vif.trst_n = 1'b1;
+    env.tap.note_reset();
+  endtask
+
+  task automatic trial(input kind_e kind, input hold_e hold, input int unsigned bits);
+    string what;
+    bit error;
+    logic [31:0] data;
+    logic [63:0] dout;
+    logic [TAP_ACCESS_W-1:0] word;
+    logic [63:0] mask;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf(
+        "trst_n %0d bits into the shift of a capture of %s of a TAP %s",
+        bits,
+        hold.name(),
+        kind.name()
+    );
+    held_answer(kind, error, data);
+    hold_result(kind, 32'h1500 + 32'(trials), what);
+    word = cap_word(1'b1, error, 1'b0, data);
+    if (hold == HOLD_REPORT) begin
+      env.tap.trst_pulse();
+      env.tap.idle_edges(GAP);
+      word = cap_word(1'b0, 1'b0, 1'b1, '0);
+    end
+    env.tap.select_ir(IR_REG_ACCESS);
+    shift_then_trst(bits, what, dout);
+    mask = (64'h1 << bits) - 1;
+    check(((dout ^ 64'(word)) & mask) == 0, $sformatf(
+          "%s: shifted 0x%013h in the low %0d bits, captured word 0x%013h",
+          what,
+          dout & mask,
+          bits,
+          word
+          ));
+    env.tap.idle_edges(GAP);
+    expect_capture(what, 1'b0);
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  virtual task run();
+    kind_e kinds[3] = '{KIND_POP, KIND_WRITE, KIND_WINDOW};
+    int unsigned bits[4] = '{0, 1, 4, 49};
+    setup(1'b1);
+    foreach (bits[b]) foreach (kinds[k]) trial(kinds[k], HOLD_RESULT, bits[b]);
+    trial(KIND_POP, HOLD_REPORT, 0);
+    trial(KIND_WRITE, HOLD_REPORT, 4);
+    trial(KIND_WINDOW, HOLD_REPORT, 49);
+    drain_and_check("at the end");
+  endtask
+endclass
+
 function automatic amb_test_base amb_tap_audit_test_create(string name);
   case (name)
     "tap_core_lost": begin
@@ -448,6 +538,10 @@ function automatic amb_test_base amb_tap_audit_test_create(string name);
     end
     "tap_reset_taken": begin
       amb_test_tap_reset_taken t = new();
+      return t;
+    end
+    "tap_shift_reset": begin
+      amb_test_tap_shift_reset t = new();
       return t;
     end
     default: return null;

@@ -530,6 +530,59 @@ class amb_test_tap_shift_reset extends amb_tap_audit_test;
   endtask
 endclass
 
+// BOTH RESETS TOGETHER AFTER THE CORE TOOK THE ACCESS
+// The orders of tap_reset_both, with the first reset from just after the latest take of a TAP
+// POP or write to when its answer may be held. The next capture shows nothing, the access is not
+// performed after the resets, and a fresh access works.
+class amb_test_tap_reset_both_taken extends amb_test_tap_reset_both;
+  task automatic taken_trial(input order_e order, input int unsigned edges,
+                             input int unsigned after_ps, input kind_e kind);
+    string what;
+    amb_tap_cap_t prior;
+    trials++;
+    env.tap.tck_stretch(int'(clk_ps) / 7);
+    what = $sformatf(
+        "%s, %0d edges apart, first reset %0d ps after the latest take of a TAP %s",
+        order.name(),
+        edges,
+        after_ps,
+        kind.name()
+    );
+    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.access_scan(1'b1, 1'b1, target(kind), 32'h1600 + 32'(trials), prior, 1'b1);
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what, prior.raw
+          ));
+    @(negedge env.vif.tck);
+    env.vif.tms = 1'b0;
+    // resets() waits 1 ns before the first reset
+    #(3 * longint'(env.vif.tck_half_ps) + 4 * clk_ps + longint'(after_ps) - 1000);
+    resets(order, edges);
+    expect_capture(what, 1'b0);
+    expect_model(what);
+    expect_fresh(what);
+  endtask
+
+  virtual task run();
+    int unsigned afters[4] = '{1000, 10000, 30000, 60000};
+    order_e orders[5] = '{
+        BOTH_SAME,
+        BOTH_TRST_FIRST,
+        BOTH_CORE_FIRST,
+        BOTH_TRST_INSIDE,
+        BOTH_CORE_INSIDE
+    };
+    setup(1'b0);
+    foreach (afters[a]) begin
+      foreach (orders[o])
+      taken_trial(orders[o], 0, afters[a], (a + o) % 2 == 0 ? KIND_POP : KIND_WRITE);
+      for (int unsigned edges = 0; edges < GAP; edges++) begin
+        taken_trial(BOTH_CORE_AFTER_TRST, edges, afters[a], edges % 2 == 0 ? KIND_POP : KIND_WRITE);
+        taken_trial(BOTH_TRST_AFTER_CORE, edges, afters[a], edges % 2 == 0 ? KIND_WRITE : KIND_POP);
+      end
+    end
+  endtask
+endclass
+
 function automatic amb_test_base amb_tap_audit_test_create(string name);
   case (name)
     "tap_core_lost": begin
@@ -542,6 +595,10 @@ function automatic amb_test_base amb_tap_audit_test_create(string name);
     end
     "tap_shift_reset": begin
       amb_test_tap_shift_reset t = new();
+      return t;
+    end
+    "tap_reset_both_taken": begin
+      amb_test_tap_reset_both_taken t = new();
       return t;
     end
     default: return null;

@@ -182,6 +182,20 @@ sed -n '/^SECTION resets/,/^SECTION end/p' "$work/timing.log" |
 echo "netlist $results/1_2_yosys.v"
 echo "paths $work/setup_paths.rpt"
 
+# VERDICT
+# Setup at the slow corner fails the run. Hold before placement is reported only, because resets
+# and clocks are ideal and unbuffered here and make pnr repairs and signs off hold.
+setup=$(sed -n '/^SECTION setup WC by clock/,/^SECTION hold/p' "$work/timing.log" |
+  awk '$1 ~ /^(clk|tck)$/ && $2 ~ /^-?[0-9.]+$/ {print $1 " " $2}')
+negative=$(echo "$setup" | awk '$2 + 0 < 0')
+if [ "$(echo "$setup" | grep -c -E '^(clk|tck) ')" != 2 ]; then
+  echo "FAIL timing $label: setup slack of clk and tck not found in $work/timing.log"
+  status=1
+elif [ -n "$negative" ]; then
+  echo "FAIL timing $label: negative setup slack at WC: $negative"
+  status=1
+fi
+
 # UNIT STATISTICS
 # The flat netlist keeps no hierarchy on its gates, so UNIT_STATS=1 maps the same elaborated
 # design again with the hub, every collar and every link kept as modules, and the flow's own

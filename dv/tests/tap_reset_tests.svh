@@ -685,15 +685,17 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     expect_fresh(what);
   endtask
 
-  // A request still raised when the core leaves reset may instead be answered with a lost status,
-  // which the capture shows with ready
+  // The request is at the core at the first core reset, so it is answered lost when the core
+  // leaves reset. Whether the TAP side took that answer before the second reset does not matter,
+  // because a held lost answer is kept.
   task automatic expect_core_lost(input string what);
     amb_tap_cap_t cap;
     env.tap.select_ir(IR_REG_ACCESS);
     first_capture(cap);
-    check(cap.lost && !cap.rejected && !cap.error && cap.data == 0 && cap.raw[17:4] == 0,
-          $sformatf("%s: first capture shows 0x%013h, expected lost, with or without ready", what,
-                    cap.raw));
+    check(cap.ready && cap.lost && !cap.rejected && !cap.error && cap.data == 0 &&
+          cap.raw[17:4] == 0, $sformatf(
+          "%s: first capture shows 0x%013h, expected ready and lost, error 0, rdata 0", what,
+          cap.raw));
     first_capture(cap);
     check(cap.raw == 0, $sformatf("%s: second capture shows 0x%013h, expected all zero", what,
                                   cap.raw));

@@ -326,9 +326,11 @@ endclass
 
 // BOTH RESETS TOGETHER (D3)
 // rst_n and trst_n low at the same moment, in either order and overlap, or one asserted after
-// fewer than GAP rising TCK edges with both high, with an access outstanding at the core, a result
-// held or a lost report pending. The bridge starts as at power-up: the next capture shows nothing,
-// the core performs no TAP access after the resets, and a fresh access works.
+// fewer than GAP rising TCK edges with both high, with a result held, a lost report pending, or an
+// access just started from the TAP. In the last case the first reset comes before the second
+// rising TCK edge after the Update-DR, ahead of any take of the request by the core. The bridge
+// starts as at power-up: the next capture shows nothing, the core performs no TAP access after the
+// resets, and a fresh access works.
 class amb_test_tap_reset_both extends amb_tap_reset_test;
   typedef enum {
     BOTH_SAME,

@@ -867,9 +867,39 @@ endclass
 
 // RESETS OF ONE DOMAIN (DR-03)
 class amb_test_reset_domains extends amb_access_test;
+  typedef enum {
+    STATED_NEVER,
+    STATED_ONCE,
+    STATED_EITHER
+  } stated_e;
+
   logic [MAX_DATA_W-1:0] data[$];
   amb_fail_t expected[$];
   int unsigned popped;
+  longint unsigned clk_ps;
+  int unsigned stated_count[stated_e];  // TAP resets in mid-access by stated outcome
+
+  // Second rising TCK edge after an Update-DR falling edge at start_time, the earliest take of the
+  // request by the core
+  function longint unsigned second_rise(input longint unsigned start_time);
+    return start_time + 3 * longint'(env.vif.tck_half_ps);
+  endfunction
+
+  // What the specification states for a TAP reset at reset_time
+  function stated_e stated_outcome(input longint unsigned start_time,
+                                   input longint unsigned reset_time);
+    if (reset_time < second_rise(start_time)) return STATED_NEVER;
+    if (reset_time > second_rise(start_time) + 2 * clk_ps) return STATED_ONCE;
+    return STATED_EITHER;
+  endfunction
+
+  task automatic measure_clk();
+    longint unsigned edge_time;
+    @(posedge env.vif.clk);
+    edge_time = $time;
+    @(posedge env.vif.clk);
+    clk_ps = $time - edge_time;
+  endtask
 
   // Fill the FIFO with one record per word of the smallest collar, which runs alone in group 0.
   // The other collars go to group 1, whose March C- passes on fault-free memories.
@@ -917,6 +947,13 @@ class amb_test_reset_domains extends amb_access_test;
     logic [31:0] value;
     int unsigned count;
     logic [31:0] hammer;
+    longint unsigned start_time;
+    longint unsigned reset_time;
+    stated_e stated;
+    int unsigned entries;
+    int unsigned early_core = 0;
+
+    measure_clk();
 
     // TAP RESET ALONE
     load_fifo();
@@ -937,13 +974,14 @@ class amb_test_reset_domains extends amb_access_test;
         reg_expect(REG_HAMMER_COUNT, hammer, '1, VIA_APB, "after a TAP reset");
         expect_err_status(value, "after a TAP reset");
         first_capture(cap);
-        check(!cap.ready && !cap.lost && !cap.rejected && !cap.error, $sformatf(
-              "first capture after an idle TAP reset shows 0x%013h", cap.raw));
+        check(cap.raw == 0, $sformatf(
+              "first capture after an idle TAP reset shows 0x%013h, expected all zero", cap.raw));
       end
     end
 
     // TAP reset in mid-access: the POP happens once or not at all, and the loss is reported.
-    // The access starts at the falling TCK edge in Update-DR; the reset follows it.
+    // The access starts at the falling TCK edge in Update-DR; the reset follows it. Where the
+    // reset falls against the stated start bounds, the POP count is exact.
     for (int delay = 0; delay < 40; delay += 13) begin
       env.tap.select_ir(IR_REG_ACCESS);
       fork
@@ -951,35 +989,61 @@ class amb_test_reset_domains extends amb_access_test;
         begin
           @(env.tap.updated);
           @(negedge env.vif.tck);
+          start_time = $time;
           repeat (delay) @(negedge env.vif.clk);
           #100;
           env.vif.trst_n = 1'b0;
+          reset_time = $time;
         end
       join
       wait_clk(10);
       env.vif.trst_n = 1'b1;
       env.tap.note_reset();
       wait_clk(300);
+      stated = stated_outcome(start_time, reset_time);
+      stated_count[stated]++;
+      entries = expected.size() - popped;
       fifo_count(count);
-      check(count == expected.size() - popped || count == expected.size() - popped - 1, $sformatf(
-            "TAP reset %0d cycles into a POP: FIFO count %0d from %0d",
-            delay,
-            count,
-            expected.size() - popped
-            ));
+      case (stated)
+        STATED_NEVER:
+        check(count == entries, $sformatf(
+              "TAP reset %0d ps into a POP, before the start: FIFO count %0d from %0d",
+              reset_time - start_time,
+              count,
+              entries
+              ));
+        STATED_ONCE:
+        check(count + 1 == entries, $sformatf(
+              "TAP reset %0d ps into a POP, after the start: FIFO count %0d from %0d",
+              reset_time - start_time,
+              count,
+              entries
+              ));
+        default:
+        check(count == entries || count + 1 == entries, $sformatf(
+              "TAP reset %0d ps into a POP: FIFO count %0d from %0d",
+              reset_time - start_time,
+              count,
+              entries
+              ));
+      endcase
       info($sformatf(
-           "TAP reset %0d cycles after the POP started: %0d entries popped",
-           delay,
-           expected.size() - popped - count
+           "TAP reset %0d ps after the POP started, stated %s: %0d entries popped",
+           reset_time - start_time,
+           stated.name(),
+           entries - count
            ));
       popped = expected.size() - count;
       check_fifo("TAP reset in mid-access");
       first_capture(cap);
-      check(cap.lost && !cap.ready, $sformatf(
-            "first capture after a TAP reset in mid-access shows 0x%013h, expected lost", cap.raw));
+      check(cap.raw == TAP_ACCESS_W'(4'b1000), $sformatf(
+            "first capture after a TAP reset in mid-access shows 0x%013h, expected lost alone",
+            cap.raw));
       reg_read(REG_ID, value, VIA_TAP);
       check(value == ID_VALUE && !last_cap.lost, "TAP access after a reset in mid-access failed");
     end
+    check(stated_count.exists(STATED_NEVER) && stated_count.exists(STATED_ONCE),
+          "TAP resets in mid-access do not reach both stated outcomes");
 
     // CORE RESET ALONE
     // A replayed access would write the last value again after the reset.
@@ -992,13 +1056,16 @@ class amb_test_reset_domains extends amb_access_test;
       reg_expect(REG_FIFO_STATUS, 32'h100, 32'h3FF, VIA_APB, "after a core reset");
       expect_err_status(0, "after a core reset");
       first_capture(cap);
-      check(!cap.ready && !cap.lost && !cap.rejected, $sformatf(
-            "first capture after a core reset shows 0x%013h", cap.raw));
+      check(cap.raw == 0, $sformatf(
+            "first capture after a core reset shows 0x%013h, expected all zero", cap.raw));
       reg_expect(REG_HAMMER_COUNT, HAMMER_RESET, '1, VIA_TAP, "through the TAP after a core reset");
     end
 
-    // Core reset while a TAP access is outstanding: the access ends, it is not performed
-    // after the reset, and the port keeps working
+    // Core reset while a TAP write is outstanding: the access ends with ready, it is not
+    // performed after the reset, and the port keeps working. A reset before the second rising TCK
+    // edge after the Update-DR comes before the core can take the request, so no answer can be
+    // held at the TAP side and the access is answered lost. A later reset may find the result
+    // held, which is kept with lost 0.
     for (int delay = 0; delay < 30; delay += 7) begin
       env.tap.select_ir(IR_REG_ACCESS);
       fork
@@ -1006,21 +1073,36 @@ class amb_test_reset_domains extends amb_access_test;
         begin
           @(env.tap.updated);
           @(negedge env.vif.tck);
+          start_time = $time;
           repeat (delay) @(negedge env.vif.clk);
           #100;
           env.vif.rst_n = 1'b0;
+          reset_time = $time;
         end
       join
       wait_clk(20);
       env.release_core();
       env.tap.access_poll(cap);
-      check(cap.ready || cap.lost, $sformatf(
-            "TAP access outstanding at a core reset (delay %0d) never ended", delay));
-      check(!cap.error && cap.data == 0 && cap.raw[17:4] == 0, $sformatf(
-            "TAP access outstanding at a core reset (delay %0d) ended with capture 0x%013h",
-            delay,
-            cap.raw
-            ));
+      if (reset_time < second_rise(start_time)) begin
+        early_core++;
+        check(cap.raw == TAP_ACCESS_W'(4'b1001), $sformatf(
+              "core reset %0d ps into a TAP write, before its start: capture 0x%013h, expected 0x9",
+              reset_time - start_time,
+              cap.raw
+              ));
+      end else begin
+        check(cap.ready && !cap.error && !cap.rejected && cap.data == 0 && cap.raw[17:4] == 0,
+              $sformatf(
+              "core reset %0d ps into a TAP write: capture 0x%013h, expected ready, rdata 0",
+              reset_time - start_time,
+              cap.raw
+              ));
+      end
+      info($sformatf(
+           "core reset %0d ps after the Update-DR of a TAP write: capture 0x%013h",
+           reset_time - start_time,
+           cap.raw
+           ));
 
       // The controller itself still follows TMS
       env.tap.tms_reset();
@@ -1035,6 +1117,8 @@ class amb_test_reset_domains extends amb_access_test;
       reg_expect(REG_PAUSE_CYCLES, 32'h77 + 32'(delay), '1, VIA_APB,
                  "TAP write after a core reset");
     end
+
+    check(early_core > 0, "no core reset before the start of a TAP write");
 
     // The FIFO survives neither reset of the core but works after it
     load_fifo();

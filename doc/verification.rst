@@ -187,6 +187,10 @@ Test                                             What it checks
 ``tap_reset_both``                               trst_n and rst_n overlapping in every order or under 3 TCK edges apart: nothing reported, no access after, fresh access
 ``tap_reset_started`` (builds 0, 1)              trst_n 0 to 32 cycles and at both stated bounds after a TAP POP or write, nine TCK phases: outcome as stated, APB wait
 ``tap_reset_kept`` (builds 0, 1)                 held result kept by a core reset, same-domain resets 0 to 2 edges apart, rejected per reset, APB read ahead of a start
+``tap_core_lost`` (build 1)                      core reset on a TAP POP, write or window read at the core or started in it: ready and lost, never performed, held result kept
+``tap_reset_taken`` (build 1)                    trst_n after the core took a TAP POP or write held behind an APB window read: performed once, lost alone, APB wait at most 3 more
+``tap_shift_reset`` (build 1)                    trst_n 0 to 49 bits into the shift of a capture: shifted bits are the captured word, word lost unreported, tdo_en low
+``tap_reset_both_taken`` (build 1)               trst_n and rst_n together in every order after the core took a TAP POP or write: nothing reported or performed after
 ===============================================  =========================================================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:
@@ -511,3 +515,11 @@ Not run yet
   against the 16-entry queue, but not by simulating the RTL on every depth.
 * The scheduler's and the collar engine's own timing figures for the key-on length are nominal in
   the model, within the 2% tolerance.
+* A start after a TAP reset that is accepted while the core is still finishing the handshake of
+  the dropped access (interface specification, Register access protocol) is not reached by a
+  top-level test. After a TAP reset the host scans the IR and then REG_ACCESS with start set, and
+  at 50 MHz TCK that rescan takes about 570 core cycles, long after the core has finished the
+  dropped access (a collar window read answers within 40 cycles). ``tb_access`` does not check it
+  either. In its TAP and reset tasks the next start comes only after the dropped access has ended
+  at the core (the bench waits for the collar stub to go idle, or for 20 cycles and a capture), or
+  after a core reset that clears the core's half of the handshake.

@@ -326,9 +326,11 @@ endclass
 
 // BOTH RESETS TOGETHER (D3)
 // rst_n and trst_n low at the same moment, in either order and overlap, or one asserted after
-// fewer than GAP rising TCK edges with both high, with an access outstanding at the core, a result
-// held or a lost report pending. The bridge starts as at power-up: the next capture shows nothing,
-// the core performs no TAP access after the resets, and a fresh access works.
+// fewer than GAP rising TCK edges with both high, with a result held, a lost report pending, or an
+// access just started from the TAP. In the last case the first reset comes before the second
+// rising TCK edge after the Update-DR, ahead of any take of the request by the core. The bridge
+// starts as at power-up: the next capture shows nothing, the core performs no TAP access after the
+// resets, and a fresh access works.
 class amb_test_tap_reset_both extends amb_tap_reset_test;
   typedef enum {
     BOTH_SAME,
@@ -685,15 +687,17 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     expect_fresh(what);
   endtask
 
-  // A request still raised when the core leaves reset may instead be answered with a lost status,
-  // which the capture shows with ready
+  // The request is at the core at the first core reset, so it is answered lost when the core
+  // leaves reset. Whether the TAP side took that answer before the second reset does not matter,
+  // because a held lost answer is kept.
   task automatic expect_core_lost(input string what);
     amb_tap_cap_t cap;
     env.tap.select_ir(IR_REG_ACCESS);
     first_capture(cap);
-    check(cap.lost && !cap.rejected && !cap.error && cap.data == 0 && cap.raw[17:4] == 0,
-          $sformatf("%s: first capture shows 0x%013h, expected lost, with or without ready", what,
-                    cap.raw));
+    check(cap.ready && cap.lost && !cap.rejected && !cap.error && cap.data == 0 &&
+          cap.raw[17:4] == 0, $sformatf(
+          "%s: first capture shows 0x%013h, expected ready and lost, error 0, rdata 0", what,
+          cap.raw));
     first_capture(cap);
     check(cap.raw == 0, $sformatf("%s: second capture shows 0x%013h, expected all zero", what,
                                   cap.raw));

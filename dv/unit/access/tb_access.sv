@@ -1730,11 +1730,6 @@ module tb_access
     trst_n = 1'b1;
   endtask
 
-  task automatic tap_edges(input int edges);
-    logic unused;
-    for (int i = 0; i < edges; i++) tap_step(1'b0, 1'b0, unused);
-  endtask
-
   // Core reset pin with TCK stopped low; the release also comes before the next TCK edge
   task automatic core_reset_pin();
     #(TckHalf / 4);
@@ -1855,7 +1850,7 @@ module tb_access
     check(u_bridge.held, "result held before the capture");
     tap_to_capture_falling();
     trst_pulse();
-    tap_edges(2);
+    tap_idle(2);
     expect_capture(1'b1, "trst_n before the capture edge drops the held result");
     apb_expect(REG_HAMMER_COUNT, 32'h66, "write held at the reset performed once");
 
@@ -1866,7 +1861,7 @@ module tb_access
     tap_to_capture_falling();
     tap_step(1'b0, 1'b0, value[0]);
     trst_pulse();
-    tap_edges(2);
+    tap_idle(2);
     expect_capture(1'b0, "trst_n after the capture edge");
 
     // Lost report pending, trst_n in the second half of Capture-DR
@@ -1875,7 +1870,7 @@ module tb_access
     tap_select(IR_REG_ACCESS);
     tap_to_capture_falling();
     trst_pulse();
-    tap_edges(2);
+    tap_idle(2);
     expect_capture(1'b1, "trst_n before the capture edge keeps the lost report");
     wait (!collar_busy);
     collar_delay = 12;
@@ -1888,21 +1883,21 @@ module tb_access
     slow_read_at_core();
     tap_logic_reset();
     core_reset_pin();
-    tap_edges(3);
+    tap_idle(3);
     trst_pulse();
-    tap_edges(2);
+    tap_idle(2);
     expect_capture(1'b1, "Test-Logic-Reset, core reset, trst_n");
 
     // trst_n drop, then resets alternating three edges apart
     slow_read_at_core();
     trst_pulse();
     for (int i = 0; i < 2; i++) begin
-      tap_edges(3);
+      tap_idle(3);
       core_reset_pin();
-      tap_edges(3);
+      tap_idle(3);
       trst_pulse();
     end
-    tap_edges(2);
+    tap_idle(2);
     expect_capture(1'b1, "trst_n and core resets alternating three edges apart");
 
     // Test-Logic-Reset inside a core reset
@@ -1910,7 +1905,7 @@ module tb_access
     rst_n = 1'b0;
     tap_logic_reset();
     rst_n = 1'b1;
-    tap_edges(3);
+    tap_idle(3);
     expect_capture(1'b1, "Test-Logic-Reset inside a core reset");
 
     // Separation of two and three edges, in both orders
@@ -1920,27 +1915,27 @@ module tb_access
 
       slow_read_at_core();
       trst_pulse();
-      tap_edges(edges);
+      tap_idle(edges);
       count_before = collar_requests;
       core_reset_pin();
-      tap_edges(4);
+      tap_idle(4);
       expect_capture(edges >= 3, {"trst_n then core reset ", gap});
       check(collar_requests == count_before, {"no access after trst_n then core reset ", gap});
 
       slow_read_at_core();
       tap_logic_reset();
       core_reset_pin();
-      tap_edges(edges);
+      tap_idle(edges);
       trst_pulse();
-      tap_edges(2);
+      tap_idle(2);
       expect_capture(edges >= 3, {"report, core reset then trst_n ", gap});
 
       slow_read_at_core();
       count_before = collar_requests;
       core_reset_pin();
-      tap_edges(edges);
+      tap_idle(edges);
       trst_pulse();
-      tap_edges(2);
+      tap_idle(2);
       expect_capture(edges >= 3, {"access at a core reset, then trst_n ", gap});
       wait_clk(40);
       check(collar_requests == count_before, {"no access after core reset then trst_n ", gap});
@@ -1966,7 +1961,7 @@ module tb_access
         #(TckHalf / 4);
         rst_n = 1'b1;
       end
-      tap_edges(4);
+      tap_idle(4);
       expect_capture(1'b0, $sformatf("trst_n and core reset together, order %0d", order));
       wait_clk(40);
       check(collar_requests == count_before, "no access after resets together");

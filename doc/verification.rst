@@ -468,7 +468,9 @@ again, file by file, which costs more than the grouped build (the bira mutants t
 ``JOBS=2`` and a cold ccache, on an 8-core machine that other jobs kept loaded, gave 30 passed and
 0 failed in 1,487 s and 2,466 CPU seconds (an earlier run of the same rows: 1,579 s and 2,302),
 where the runner before these changes took 2,053 s and 2,554 CPU seconds on the same machine for
-the same 30 rows (27 passed, 3 failed).
+the same 30 rows (27 passed, 3 failed). In the two-core ``.ci/run`` of the release, beside the
+other lane and with a layout on the other cores, ``make mutants`` gave 30 passed and 0 failed in
+2,098 s and 3,501 CPU seconds.
 
 Formal
 ------

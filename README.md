@@ -32,10 +32,10 @@ Release 1.0 has the following features.
 - TAP with IDCODE, BYPASS, a status register and a register access data register (start bit,
   polling, reject while an access is outstanding), behind a four-phase TCK-to-core handshake.
 - TAP register access through resets. An access dropped by a reset of either domain is performed
-  at most once, and the next capture reports it lost. The report survives resets that come one
-  after the other. Resets of both domains together, or a TAP reset later in the scan that captured
-  the result, lose the result without a report, and the host then starts the access again.
-  `trst_n` must be low at power-up.
+  at most once, at a stated time, and the next capture reports it lost. The report survives resets
+  that come one after the other. Resets of both domains together, or a TAP reset later in the scan
+  that captured the result, lose the result without a report, and the specification tells the host
+  what was performed in each case. `trst_n` must be low at power-up.
 - APB4 slave with wait states, PSTRB and PSLVERR, shadowed configuration latched by each command,
   write-one-to-clear status and a level interrupt. The TAP and the APB share one register file.
 - Scheduler with a shape table, eight groups, first-fit start under a toggle budget, per-group
@@ -167,9 +167,9 @@ Figures come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | @@TEST@@ | all pass | `make test` |
-| Whole CI run, two cores | @@CI@@ | within 60 minutes on two cores, all pass | `.ci/run` |
-| Runs outside CI | @@REGRESS@@ | all pass | `make regress` |
+| Tests (unit benches and top-level lists) | 125 passed, 0 failed (11 unit benches, 114 top-level runs) in the two-core CI run below. The tests added after that run pass when run alone on the same RTL: `tap_core_lost`, `tap_reset_taken`, `tap_shift_reset` and `tap_reset_both_taken` on build 1, the tightened `reset_domains`, `tap_reset_kept` and `tap_reset_both` on builds 0 and 1, `online_intrusion` on builds 2 and 4, and the 11 unit benches with their exit status checked. No whole `make test` of the final lists was run | all pass | `make test` |
+| Whole CI run, two cores | 184 passed, 0 failed in 102 min 41 s (11,337 CPU seconds), with the layout of the hub and synthesis running on the other six cores; the sources since add about 100 CPU seconds of tests, and no whole two-core run of them finished (see `dv/known_issues.txt`) | within 60 minutes on two cores, all pass | `.ci/run` |
+| Runs outside CI | 23 passed, 0 failed (20 list lines on builds 2 and 4, `tb_access` on build 4, the repair bench on builds 3 and 4, scheduler configuration 98), 18 min 39 s and 2,349 CPU seconds at `JOBS=2`. `online_intrusion` on builds 2 and 4 has since moved back to `make test` | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 5 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 5 | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
@@ -180,18 +180,33 @@ Figures come from the named make target on an 8-core machine.
 | Power-up repair load, default build, every spare in use | 841 cycles (701-bit chain, 81 records, fuse read latency 4) | at most 4,096 | `make test` (`fuse_load_applied`, `tb_amb_repair`) |
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records) | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
-| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W). @@FORMAL@@ | proved | `make formal` |
-| Mutants (30 drawn over ten units) | 27 killed by their tests, 3 proved equivalent by eqy (m16, m23, m28), 0 waived. @@MUTANTS@@ | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, default build | @@COVERAGE@@ | 90% and every bin | `make coverage` |
-| Synthesis and timing, default build | @@SYNTH@@ | no negative slack at 450 MHz | `make synth BUILD=0` |
-| Hub of the 64-collar build alone | @@HUB4@@ | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
+| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W). 26 passed, 0 failed. | proved | `make formal` |
+| Mutants (30 drawn over ten units) | 27 killed by their tests, 3 proved equivalent by eqy (m16, m23, m28), 0 waived. 30 passed, 0 failed. | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
+| Line and branch coverage of the RTL, default build | 97.1% after exclusions (14,132 of 14,554 points, line 5,523 of 5,576, branch 8,609 of 8,978), 250 of 250 cover bins hit, on the data of the two-core CI run | 90% and every bin | `make coverage` |
+| Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
+| Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
 
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and
 analysis time of each scheme.
 
 Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`):
 
-@@CI_TABLE@@
+| Stage | Make target | Wall | CPU seconds |
+|---|---|---|---|
+| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 11 min 33 s, 9 min 38 s, 23 min 57 s | 300, 277, 700 |
+| testbench compiles, builds 0 (with coverage) to 5 | `make test` | | 2,214 |
+| unit benches (11) | `make test` | | 2,078 |
+| top-level runs (114) | `make test` | | 2,176 |
+| test, whole stage | `make test` | 67 min 18 s | 7,813 |
+| coverage report on the data of make test | `make coverage REUSE=1` | 17 s | 16 |
+| mutants | `make mutants` | 34 min 58 s | 3,501 |
+| whole run | `.ci/run` | 102 min 41 s | 11,337 |
+
+The run was `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone with a cold
+compiler cache, at the commit before the last test additions. The other six cores ran the hub's
+layout, synthesis and other runs. The CPU seconds of `make test` were 50% above those of an earlier
+run of `make test` alone at `JOBS=2` (5,205), so part of the figure is likely the shared machine.
+The best two-core figure so far, at an earlier commit, was 80 min 32 s (9,076 CPU seconds).
 
 Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`):
 
@@ -207,24 +222,13 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | @@PNR_COLLAR2@@ | `make pnr` |
 | Hub, with the FIFO's fakeregfile_64x64 macros | @@PNR_HUB@@ | `make pnr` |
-@@GATES@@
+| Layout netlist, `amb_pnr_top` | 118,576 cells, 18,418 um2 after synthesis | `make gates` |
+| Reset from X, Icarus | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 8 macros known at 410 edges each | `make gates` |
+| `march_faults` on the netlist, Verilator | passed, 49 checks, 6,346 cycles | `make gates` |
 
 ## Known issues
 
 `dv/known_issues.txt` lists every failing test, missed or unmeasured target, check not run and
-weakness found by review, with its reason. In short:
+weakness of the design, with its reason. No test fails. In short:
 
-- The list keeps the figures of the runs that missed hold (the hub's layout at the fast corner,
-  and synthesis before hold buffering at the FIFO's register-file inputs) or the two-core CI
-  limit. The whole 64-collar build has not been synthesized.
-- On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests
-  see part of a pass. Build 1 runs no top-level repair or online test.
-- Fuse programming that stops with error 3 at 1,022 records is never run, and a core reset during
-  programming is tested only before the header. A fuse array that answered across a core reset
-  (which the specification forbids) would leave the power-up load waiting.
-- With the failure FIFO full in a mixed run, a waiting diagnostic record holds back production
-  records, which are dropped and counted at their collar instead of at the FIFO.
-- REG_ACCESS has no busy bit, so after a result lost without a report the host must start again
-  rather than poll. `trst_n` must be low at power-up, a reset exactly at a bounding TCK edge may
-  leave the lost report either way, and the cover bin of a TAP reset with an access outstanding is
-  hit only through TMS.
+@@KI_SUMMARY@@

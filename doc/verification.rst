@@ -411,8 +411,8 @@ fault table in flops, one shape per scheme.
 Scheme   Maps        Repairable  Rate     False claims  Cycles (mean,   Area
                                                         max)
 =======  ==========  ==========  =======  ============  ==============  ==================================
-ESP      16,000      7,797       99.24%   0             62.4, 338       2,815 um², 20,967 cells (4096x72, 4/4)
-RM       16,000      7,797       99.29%   0             62.5, 338       2,860 um², 21,470 cells (4096x72, 4/4)
+ESP      16,000      7,797       99.24%   0             62.4, 338       2,806 um², 20,884 cells (4096x72, 4/4)
+RM       16,000      7,797       99.29%   0             62.5, 338       2,851 um², 21,307 cells (4096x72, 4/4)
 WORD     4,000       2,199       100%     0             2.0, 2          74.6 um², 567 cells (640x32, 8 words)
 =======  ==========  ==========  =======  ============  ==============  ==================================
 

@@ -31,7 +31,7 @@ synth:
 	BUILD=$(BUILD) SYNTH_UNIT=$(SYNTH_UNIT) BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) syn/synth.sh
 
 formal:
-	BUILD_DIR=$(BUILD_DIR) dv/formal/run.sh
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/formal/run.sh
 
 # REUSE=1 takes the coverage data of the last make test in BUILD_DIR instead of running build 0 again
 coverage:

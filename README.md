@@ -229,7 +229,7 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | not laid out to the end on the release sources: two attempts were stopped by the out-of-memory killer beside the hub's detailed routing, one in global routing and one in detailed routing after global routing gave 28,930 cells, 4,516 um2, setup +468 ps and hold +30.4 ps. Its last complete layout, on earlier sources, passed: 26,970 cells, every net routed, 0 router DRC violations, setup +638.5 ps (WC) and +1,036 ps (BC), hold +49.6 ps (WC) and +19.6 ps (BC) | `make pnr` |
 | Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | not laid out to the end on the release sources: two attempts were stopped, the last by the out-of-memory killer in detailed routing after global routing gave 17,462 cells, 2,688 um2, setup +789.4 ps and hold +30.1 ps. Its last complete layout, on earlier sources, passed: 16,365 cells, every net routed, 0 router DRC violations, setup +674 ps (WC) and +1,139 ps (BC), hold +37.5 ps (WC) and +23.5 ps (BC) | `make pnr` |
-| Hub, with the FIFO's fakeregfile_64x64 macros | not signed off on the release sources: the third attempt, with hold repaired to a 30 ps margin, had not finished detailed routing when this release was cut. At global routing it had 48,035 cells and 7,369 um2 after synthesis, setup +256.69 ps (WC) and hold +30.11 ps (BC) on estimated parasitics. The best complete layout, on earlier sources, missed hold at BC by -15.8 ps at 177 FIFO macro write-data inputs | `make pnr` |
+| Hub, with the FIFO's fakeregfile_64x64 macros | 48,035 cells and 7,369 um2 after synthesis. 59,928 nets, every one routed, 0 router DRC violations. Setup +286.0 ps (WC) and +616.6 ps (BC), hold +65.3 ps (WC) and +6.9 ps (BC, at a FIFO macro write-data input), no failing endpoint. 1,357 ports, each with a minimum and a maximum delay. 13,011 s on a loaded machine | `make pnr` |
 | Layout netlist, `amb_pnr_top` | 118,576 cells, 18,418 um2 after synthesis | `make gates` |
 | Reset from X, Icarus | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 8 macros known at 410 edges each | `make gates` |
 | `march_faults` on the netlist, Verilator | passed, 49 checks, 6,346 cycles | `make gates` |
@@ -239,9 +239,9 @@ passing on the netlist, and every control output known after reset from X):
 `dv/known_issues.txt` lists every failing test, missed or unmeasured target, check not run and
 weakness of the design, with its reason. No test fails. In short:
 
-- `make pnr` is not signed off on the release sources: the hub's layout did not finish in time
-  (its best complete layout misses hold at BC by -15.8 ps at the FIFO's macro write data), and
-  collars 0 and 2 were stopped by the out-of-memory killer beside it. Collar 1 passes.
+- `make pnr` passes on the hub and on collar 1 from the release sources. Collars 0 and 2 were
+  stopped by the out-of-memory killer beside the hub's routing, and their last complete layouts
+  are from earlier sources.
 - The two-core CI run takes 102 min 41 s on a loaded machine, past its 60 minutes, and the whole
   64-collar build has not been synthesized.
 - On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests

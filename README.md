@@ -147,7 +147,8 @@ delay.
 
 The flow repairs hold to a 30 ps margin (`HOLD_SLACK_MARGIN`). Repaired to zero on estimated
 parasitics, the hub's register-file write-data pins (50 ps library hold, late clock pins on a long
-macro clock net) stayed within a picosecond of zero and went negative after extraction.
+macro clock net) stayed within a picosecond of zero and went negative after extraction. With the
+margin they sign off at +6.9 ps at BC.
 
 In build 5 the collars wrap the flow's ASAP7 macros. Collar 0 (256x32, two spare rows and columns)
 uses 34-bit fakeram7_256x34 words for its 32 data bits and 2 spare IOs, and a fakeram_32x46 for

@@ -168,7 +168,7 @@ Figures come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 125 passed, 0 failed (11 unit benches, 114 top-level runs) in the two-core CI run below. The tests added after that run pass when run alone on the same RTL: `tap_core_lost`, `tap_reset_taken`, `tap_shift_reset` and `tap_reset_both_taken` on build 1, the tightened `reset_domains`, `tap_reset_kept` and `tap_reset_both` on builds 0 and 1, `online_intrusion` on builds 2 and 4, and the 11 unit benches with their exit status checked. No whole `make test` of the final lists was run | all pass | `make test` |
+| Tests (unit benches and top-level lists) | 125 passed, 0 failed (11 unit benches, 114 top-level runs) in the two-core CI run below. The tests added after that run pass when run alone on the same RTL: `tap_core_lost`, `tap_reset_taken`, `tap_shift_reset` and `tap_reset_both_taken` on build 1, the tightened `reset_domains`, `tap_reset_kept` and `tap_reset_both` on builds 0 and 1, `online_intrusion` on builds 2 and 4, and the 11 unit benches with their exit status checked. On the final sources every `tap_`, `reset_domains` and `online_intrusion` line of builds 0, 1, 2 and 4 ran again in one `dv/run_tests.sh` run: 23 passed, 0 failed. No whole `make test` of the final lists was run | all pass | `make test` |
 | Whole CI run, two cores | 184 passed, 0 failed in 102 min 41 s (11,337 CPU seconds), with the layout of the hub and synthesis running on the other six cores; the sources since add about 100 CPU seconds of tests, and no whole two-core run of them finished (see `dv/known_issues.txt`) | within 60 minutes on two cores, all pass | `.ci/run` |
 | Runs outside CI | 23 passed, 0 failed (20 list lines on builds 2 and 4, `tb_access` on build 4, the repair bench on builds 3 and 4, scheduler configuration 98), 18 min 39 s and 2,349 CPU seconds at `JOBS=2`. `online_intrusion` on builds 2 and 4 has since moved back to `make test` | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 5 clean | clean | `make lint` |

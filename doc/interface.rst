@@ -746,7 +746,8 @@ Program  Name                 Elements
 =======  ===================  ================================================================
 
 *Innovative Design and Application of a High-Reliability SRAM Built-In Self-Test Circuit* prints the
-14N sequence under the March C- name in section 3.1.2, as well as for March C+ in section 3.2.1. We take the 10N form for March C- and the 14N
+14N sequence under the March C- name in section 3.1.2, as well as for March C+ in section 3.2.1.
+We take the 10N form for March C- and the 14N
 form for March C+. Every built-in element uses binary row-fast addressing, and March C- and C+ use
 the solid background.
 
@@ -1092,7 +1093,7 @@ Shadow write during a run                                       Shadow changes, 
 RUN and shadow write in one cycle (two masters)                 RUN latches the shadow with or without the write (order free).
 TAP start while an access is outstanding                        Rejected, outstanding access unaffected.
 TAP reset during an access                                      Performed once if the core had started it, else never, result discarded, lost bit set (see `Register access protocol`_).
-TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost if an access was outstanding.
+TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost if an access was outstanding or a report pending.
 Core reset during a TAP access                                  Reported lost, also when its answer was on the way, and core state is reset either way. A result already held is kept.
 TAP reset and core reset together                               Bridge as at power-up, no report kept, no access after the resets (see `Resets`_).
 Functional request while the collar is in test mode             Not accepted until the test has ended.
@@ -1415,7 +1416,8 @@ further steal is made on either port until every waiting functional access is ac
 different addresses may be accepted in either order.
 
 A core reset during a held window can leave that one word inverted. This is allowed because the
-functional logic is reset by the same ``rst_n``. A system that keeps memory contents over a core reset must first stop the online test
-(ONLINE_STOP, then wait for STATUS ONLINE_ACTIVE low) and then assert ``rst_n``.
+functional logic is reset by the same ``rst_n``. A system that keeps memory contents over a core
+reset must first stop the online test (ONLINE_STOP, then wait for STATUS ONLINE_ACTIVE low) and then
+assert ``rst_n``.
 
 A RUN or KEYON is rejected while online test is enabled.

@@ -868,16 +868,16 @@ endclass
 // RESETS OF ONE DOMAIN (DR-03)
 class amb_test_reset_domains extends amb_access_test;
   typedef enum {
-    STATED_NEVER,
-    STATED_ONCE,
-    STATED_EITHER
-  } stated_e;
+    OUTCOME_NEVER,
+    OUTCOME_ONCE,
+    OUTCOME_EITHER
+  } outcome_e;
 
   logic [MAX_DATA_W-1:0] data[$];
   amb_fail_t expected[$];
   int unsigned popped;
   longint unsigned clk_ps;
-  int unsigned stated_count[stated_e];  // TAP resets in mid-access by stated outcome
+  int unsigned stated_count[outcome_e];  // TAP resets in mid-access by stated outcome
 
   // Second rising TCK edge after an Update-DR falling edge at start_time, the earliest take of the
   // request by the core
@@ -886,11 +886,11 @@ class amb_test_reset_domains extends amb_access_test;
   endfunction
 
   // What the specification states for a TAP reset at reset_time
-  function stated_e stated_outcome(input longint unsigned start_time,
-                                   input longint unsigned reset_time);
-    if (reset_time < second_rise(start_time)) return STATED_NEVER;
-    if (reset_time > second_rise(start_time) + 2 * clk_ps) return STATED_ONCE;
-    return STATED_EITHER;
+  function outcome_e stated_outcome(input longint unsigned start_time,
+                                    input longint unsigned reset_time);
+    if (reset_time < second_rise(start_time)) return OUTCOME_NEVER;
+    if (reset_time > second_rise(start_time) + 2 * clk_ps) return OUTCOME_ONCE;
+    return OUTCOME_EITHER;
   endfunction
 
   task automatic measure_clk();
@@ -949,7 +949,7 @@ class amb_test_reset_domains extends amb_access_test;
     logic [31:0] hammer;
     longint unsigned start_time;
     longint unsigned reset_time;
-    stated_e stated;
+    outcome_e stated;
     int unsigned entries;
     int unsigned early_core = 0;
 
@@ -1005,14 +1005,14 @@ class amb_test_reset_domains extends amb_access_test;
       entries = expected.size() - popped;
       fifo_count(count);
       case (stated)
-        STATED_NEVER:
+        OUTCOME_NEVER:
         check(count == entries, $sformatf(
               "TAP reset %0d ps into a POP, before the start: FIFO count %0d from %0d",
               reset_time - start_time,
               count,
               entries
               ));
-        STATED_ONCE:
+        OUTCOME_ONCE:
         check(count + 1 == entries, $sformatf(
               "TAP reset %0d ps into a POP, after the start: FIFO count %0d from %0d",
               reset_time - start_time,
@@ -1042,7 +1042,7 @@ class amb_test_reset_domains extends amb_access_test;
       reg_read(REG_ID, value, VIA_TAP);
       check(value == ID_VALUE && !last_cap.lost, "TAP access after a reset in mid-access failed");
     end
-    check(stated_count.exists(STATED_NEVER) && stated_count.exists(STATED_ONCE),
+    check(stated_count.exists(OUTCOME_NEVER) && stated_count.exists(OUTCOME_ONCE),
           "TAP resets in mid-access do not reach both stated outcomes");
 
     // CORE RESET ALONE

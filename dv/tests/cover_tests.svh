@@ -309,19 +309,12 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
   localparam int unsigned DRAIN = 300;  // cycles for the dropped handshake to end
   localparam int AHEAD_NONE = -1;
 
-  typedef enum {
-    OUTCOME_NEVER,
-    OUTCOME_ONCE,
-    OUTCOME_EITHER
-  } outcome_e;
-
   logic [15:0] state_regs[$];
   int unsigned idle_wait[2];  // read, write: APB wait with no TAP access in progress
   int unsigned window_wait;  // APB wait of a collar window read alone
   int unsigned witnessed[2][kind_e];  // trst_n, TMS: trials that found the access in progress
   int unsigned outcomes[outcome_e];  // trst_n trials by stated outcome
   int unsigned trial_no = 0;
-  longint unsigned clk_ps = 0;
 
   // Wait states of the dropped access if it came from the APB
   function int unsigned access_waits(input kind_e kind);
@@ -330,14 +323,10 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
 
   // Clock period and the APB wait of a window read alone (the most of four)
   task automatic measure_alone();
-    longint unsigned edge_time;
     logic [31:0] rdata;
     bit err;
     int unsigned waited;
-    @(posedge env.vif.clk);
-    edge_time = $time;
-    @(posedge env.vif.clk);
-    clk_ps = $time - edge_time;
+    measure_clk();
     window_wait = 0;
     repeat (4) begin
       apb_timed(1'b0, target(KIND_WINDOW), '0, rdata, err, waited);
@@ -345,16 +334,6 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
       if (waited > window_wait) window_wait = waited;
     end
   endtask
-
-  // What the specification states for a trst_n asserted at reset_time, for an access whose
-  // Update-DR falling edge was at start_time
-  function outcome_e stated_outcome(input longint unsigned start_time,
-                                    input longint unsigned reset_time);
-    longint unsigned second_rise = start_time + 3 * longint'(env.vif.tck_half_ps);
-    if (reset_time < second_rise) return OUTCOME_NEVER;
-    if (reset_time > second_rise + 2 * clk_ps) return OUTCOME_ONCE;
-    return OUTCOME_EITHER;
-  endfunction
 
   function logic [15:0] target(input kind_e kind);
     case (kind)

@@ -1,5 +1,5 @@
-# Builds: 0 default, 1 minimum, 2 maximum shape, 3 spare sweep, 4 sixty-four collars
-BUILDS ?= 0 1 2 3 4 5
+# Builds: 0 default, 1 minimum, 2 maximum shape, 3 spare sweep, 4 sixty-four collars, 5 layout, 6 ECC sweep
+BUILDS ?= 0 1 2 3 4 5 6
 BUILD ?= 0
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)

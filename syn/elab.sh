@@ -3,7 +3,7 @@
 set -u -o pipefail
 cd "$(dirname "$0")/.."
 
-BUILDS="${BUILDS:-0 1 2 3 4 5}"
+BUILDS="${BUILDS:-0 1 2 3 4 5 6}"
 BUILD_DIR="${BUILD_DIR:-build}"
 log_dir="$BUILD_DIR/elab"
 mkdir -p "$log_dir"

@@ -3,6 +3,8 @@ amb_addr_scramble.sv
 amb_repair_steer.sv
 amb_word_cam.sv
 amb_repair_reg.sv
+amb_ecc_enc.sv
+amb_ecc_dec.sv
 amb_transparent.sv
 amb_collar_port.sv
 amb_compare.sv

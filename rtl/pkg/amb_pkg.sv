@@ -55,6 +55,15 @@ package amb_pkg;
     PORT_1R1W = 1'b1
   } amb_port_e;
 
+  // SECDED over lanes of 16, 32, 64 or 128 data bits
+  typedef enum logic [2:0] {
+    ECC_NONE = 3'd0,
+    ECC_D16  = 3'd1,
+    ECC_D32  = 3'd2,
+    ECC_D64  = 3'd3,
+    ECC_D128 = 3'd4
+  } amb_ecc_e;
+
   typedef enum logic [1:0] {
     BIRA_NONE = 2'd0,
     BIRA_ESP  = 2'd1,
@@ -79,6 +88,7 @@ package amb_pkg;
     logic [MAX_ROW_W-1:0] row_invert;
     logic [GROUP_ID_W-1:0] group;        // default group
     logic whole_word;                    // macro without write mask, every write is a whole word
+    amb_ecc_e ecc;                       // data_bits is then lanes x (d + k) stored bits
   } amb_shape_t;
 
   typedef struct packed {
@@ -125,6 +135,69 @@ package amb_pkg;
     return (int'(s.data_bits) + 7) / 8;
   endfunction
 
+  // ECC lane geometry: d data bits and k check bits per lane, stored as {check, data}
+  function automatic int unsigned ecc_data_w(input amb_ecc_e e);
+    case (e)
+      ECC_D16: return 16;
+      ECC_D32: return 32;
+      ECC_D64: return 64;
+      ECC_D128: return 128;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned ecc_check_w(input amb_ecc_e e);
+    case (e)
+      ECC_D16: return 6;
+      ECC_D32: return 7;
+      ECC_D64: return 8;
+      ECC_D128: return 9;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit shape_has_ecc(input amb_shape_t s);
+    return s.ecc != ECC_NONE;
+  endfunction
+
+  // Stored bits of one lane
+  function automatic int unsigned shape_lane_w(input amb_shape_t s);
+    return ecc_data_w(s.ecc) + ecc_check_w(s.ecc);
+  endfunction
+
+  function automatic int unsigned shape_lanes(input amb_shape_t s);
+    return shape_has_ecc(s) ? int'(s.data_bits) / shape_lane_w(s) : 1;
+  endfunction
+
+  // Data bits seen at the functional port
+  function automatic int unsigned shape_func_w(input amb_shape_t s);
+    return shape_has_ecc(s) ? shape_lanes(s) * ecc_data_w(s.ecc) : int'(s.data_bits);
+  endfunction
+
+  function automatic int unsigned shape_func_be_w(input amb_shape_t s);
+    return (shape_func_w(s) + 7) / 8;
+  endfunction
+
+  // Write granule in stored bits: a byte, or a whole lane on an ECC shape
+  function automatic int unsigned shape_gran_w(input amb_shape_t s);
+    return shape_has_ecc(s) ? shape_lane_w(s) : 8;
+  endfunction
+
+  function automatic int unsigned shape_grans(input amb_shape_t s);
+    return shape_has_ecc(s) ? shape_lanes(s) : shape_be_w(s);
+  endfunction
+
+  // Cycles from a functional read's acceptance to its data
+  function automatic int unsigned shape_func_lat(input amb_shape_t s);
+    return int'(s.read_lat) + (shape_has_ecc(s) ? 1 : 0);
+  endfunction
+
+  function automatic logic shape_ecc_ok(input amb_shape_t s);
+    if (s.ecc == ECC_NONE) return 1'b1;
+    if (int'(s.ecc) > int'(ECC_D128)) return 1'b0;
+    return (shape_lanes(s) >= 1) && (shape_lanes(s) * shape_lane_w(s) == int'(s.data_bits));
+  endfunction
+
   function automatic amb_shape_t make_shape(
       input int unsigned words, input int unsigned data_bits, input amb_port_e port,
       input int unsigned mux, input int unsigned read_lat, input int unsigned spare_rows,
@@ -146,7 +219,15 @@ package amb_pkg;
     s.row_invert = '0;
     s.group = GROUP_ID_W'(group);
     s.whole_word = 1'b0;
+    s.ecc = ECC_NONE;
     return s;
+  endfunction
+
+  function automatic amb_shape_t with_ecc(input amb_shape_t s, input amb_ecc_e ecc);
+    amb_shape_t r;
+    r = s;
+    r.ecc = ecc;
+    return r;
   endfunction
 
   function automatic amb_shape_t with_whole_word(input amb_shape_t s);
@@ -180,6 +261,7 @@ package amb_pkg;
     ok &= (int'(s.spare_rows) * int'(s.mux)) <= 32;
     ok &= (rows % (1 << s.scramble_bits)) == 0;
     for (int i = 0; i < int'(s.scramble_bits); i++) ok &= int'(s.row_perm[i]) < int'(s.scramble_bits);
+    ok &= shape_ecc_ok(s);
     return ok;
   endfunction
 
@@ -190,6 +272,7 @@ package amb_pkg;
   localparam int unsigned BUILD_SPARE = 3;
   localparam int unsigned BUILD_WIDE = 4;  // 64 collars
   localparam int unsigned BUILD_LAYOUT = 5;  // collars on the ASAP7 platform macros
+  localparam int unsigned BUILD_ECC = 6;  // ECC lane widths and lane counts
 
   // A whole configuration is over 8,192 bits, so its clear trips the replication check.
   /* verilator lint_off WIDTHCONCAT */
@@ -216,7 +299,7 @@ package amb_pkg;
     c.shape[4] = make_shape(2048, 39, PORT_SP, 4, 1, 2, 1, 0, BIRA_RM, 2);
     c.shape[5] = make_shape(1536, 32, PORT_SP, 4, 1, 2, 2, 0, BIRA_ESP, 2);
     c.shape[6] = make_shape(1024, 72, PORT_SP, 4, 2, 2, 2, 0, BIRA_RM, 3);
-    c.shape[7] = make_shape(1024, 32, PORT_1R1W, 4, 1, 1, 1, 0, BIRA_ESP, 3);
+    c.shape[7] = make_shape(1024, 39, PORT_1R1W, 4, 1, 1, 1, 0, BIRA_ESP, 3);
     c.shape[8] = make_shape(512, 64, PORT_SP, 4, 1, 1, 1, 0, BIRA_ESP, 4);
     c.shape[9] = make_shape(640, 32, PORT_SP, 2, 1, 0, 0, 8, BIRA_WORD, 4);
     c.shape[10] = make_shape(256, 32, PORT_SP, 2, 1, 0, 2, 0, BIRA_ESP, 5);
@@ -228,6 +311,12 @@ package amb_pkg;
     // Row scramble on two collars: swap row bits 0 and 1, invert row bit 2
     c.shape[6] = with_scramble(c.shape[6], 4, 64'h3201, 16'h0004);
     c.shape[10] = with_scramble(c.shape[10], 3, 64'h201, 16'h0001);
+    // SECDED on the 72- and 39-bit macros
+    c.shape[0] = with_ecc(c.shape[0], ECC_D64);
+    c.shape[1] = with_ecc(c.shape[1], ECC_D64);
+    c.shape[4] = with_ecc(c.shape[4], ECC_D32);
+    c.shape[6] = with_ecc(c.shape[6], ECC_D64);
+    c.shape[7] = with_ecc(c.shape[7], ECC_D32);
     c.toggle_budget = 16'd512;
     return c;
   endfunction
@@ -289,17 +378,35 @@ package amb_pkg;
     return c;
   endfunction
 
+  // ECC sweep: two 64-bit lanes, 16-bit lanes on 1R1W and whole-word SP, one 128-bit lane
+  function automatic amb_cfg_t cfg_ecc();
+    amb_cfg_t c;
+    c = cfg_base(4);
+    c.num_slots = 4'd2;
+    c.num_groups = 4'd4;
+    c.shape[0] = with_ecc(make_shape(256, 144, PORT_SP, 4, 2, 1, 1, 0, BIRA_ESP, 0), ECC_D64);
+    c.shape[1] = with_ecc(make_shape(128, 22, PORT_1R1W, 1, 1, 0, 0, 8, BIRA_WORD, 1), ECC_D16);
+    c.shape[2] = with_ecc(make_shape(512, 137, PORT_SP, 4, 1, 1, 2, 0, BIRA_RM, 2), ECC_D128);
+    c.shape[3] = with_ecc(with_whole_word(make_shape(64, 44, PORT_SP, 1, 2, 0, 0, 0, BIRA_NONE, 3)),
+                          ECC_D16);
+    c.toggle_budget = 16'd512;
+    return c;
+  endfunction
+
   // Layout build: each shape matches platform macros (see amb_pnr_macros). Collar 0 is a
-  // fakeram7_256x34 with spare rows in a fakeram_32x46, collar 1 a fakeregfile_64x64 and collar 2
-  // a fakeram_512x8 with a registered read. The fakeram macros have no write mask.
+  // fakeram7_256x34 with spare rows in a fakeram_32x46, collar 1 a fakeregfile_64x64, collar 2
+  // a fakeram_512x8 with a registered read and collar 3 a fakeram_64x22 holding one 16-bit ECC
+  // lane. The fakeram macros have no write mask.
   function automatic amb_cfg_t cfg_layout();
     amb_cfg_t c;
-    c = cfg_base(3);
+    c = cfg_base(4);
     c.num_slots = 4'd1;
     c.num_groups = 4'd1;
     c.shape[0] = with_whole_word(make_shape(256, 32, PORT_SP, 4, 1, 2, 2, 0, BIRA_ESP, 0));
     c.shape[1] = make_shape(64, 64, PORT_1R1W, 1, 1, 0, 0, 8, BIRA_WORD, 0);
     c.shape[2] = with_whole_word(make_shape(512, 8, PORT_SP, 4, 2, 0, 0, 8, BIRA_WORD, 0));
+    c.shape[3] = with_ecc(with_whole_word(make_shape(64, 22, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0)),
+                          ECC_D16);
     c.toggle_budget = 16'd128;
     return c;
   endfunction
@@ -312,6 +419,7 @@ package amb_pkg;
       BUILD_MAX: c = cfg_max();
       BUILD_SPARE: c = cfg_spare();
       BUILD_WIDE: c = cfg_wide();
+      BUILD_ECC: c = cfg_ecc();
       default: c = cfg_default();
     endcase
     return c;
@@ -350,11 +458,14 @@ package amb_pkg;
     logic [MAX_BE_W-1:0] wr_be;
   } amb_func_req_t;
 
-  // rd_valid marks rd_data, read_lat cycles after the read was accepted.
+  // rd_valid marks rd_data, read_lat cycles after the read was accepted (read_lat + 1 on an ECC
+  // shape). The two flags come with rd_valid and are 0 on a shape without ECC.
   typedef struct packed {
     logic rd_ready;
     logic wr_ready;
     logic rd_valid;
+    logic rd_corrected;  // some lane had a single-bit error, corrected
+    logic rd_uncorrectable;  // some lane had an uncorrectable error, its data as stored
     logic [MAX_DATA_W-1:0] rd_data;
   } amb_func_rsp_t;
 
@@ -469,6 +580,30 @@ package amb_pkg;
     logic [7:0] steal_threshold;  // cycles waited for an idle slot before stealing
   } amb_online_ctl_t;
 
+  // ECC
+  localparam int unsigned MAX_ECC_LANES = 6;  // 144 / 22
+  localparam int unsigned ECC_LANE_W = 3;
+  localparam int unsigned ECC_SYN_W = 9;
+  localparam int unsigned ECC_POS_W = 8;  // stored-bit position in a lane, below 137
+  localparam int unsigned ECC_COUNT_W = 16;  // saturating error counts
+
+  // One-shot injection: the next functional write of the lane inverts the valid positions
+  typedef struct packed {
+    logic [ECC_LANE_W-1:0] lane;
+    logic [1:0] pos_valid;
+    logic [1:0][ECC_POS_W-1:0] pos;
+  } amb_ecc_inject_t;
+
+  // A decoded read with an error, from the decoder to the collar's records
+  typedef struct packed {
+    logic valid;
+    logic online;  // online first read, else functional read
+    logic ue;  // uncorrectable, else corrected
+    logic [MAX_WORD_ADDR_W-1:0] addr;  // logical word address
+    logic [ECC_LANE_W-1:0] lane;  // lowest lane of the class
+    logic [ECC_SYN_W-1:0] syndrome;  // that lane's syndrome
+  } amb_ecc_event_t;
+
   // Hub to collar. start, abort and the chain strobes are one-cycle pulses.
   // The hub sends an element only with a credit; it holds one credit after start,
   // and every elem_taken returns one.
@@ -489,6 +624,10 @@ package amb_pkg;
     logic chain_apply;  // segment into the active repair state
     logic reg_rd_valid;
     logic [COLLAR_REG_W-1:0] reg_rd_addr;  // window words 0 to 63, count words at 64 + r
+    logic ecc_capture;  // pulse: live records and counts to the snapshot, live cleared
+    logic ecc_inject_arm;  // pulse: arm ecc_inject
+    amb_ecc_inject_t ecc_inject;
+    logic [ECC_COUNT_W-1:0] ecc_ce_threshold;  // 0 never raises ecc_ce
   } amb_cmd_t;
 
   // One fail record per failing read operation
@@ -520,6 +659,9 @@ package amb_pkg;
     logic chain_out;
     logic repair_needed;  // level: the last raw run's analysis allocated at least one spare
     logic not_repairable;  // level: the last raw run's analysis found the faults not repairable
+    logic ecc_ue;  // pulse: an uncorrectable functional read
+    logic ecc_ce;  // pulse: the live corrected count reached the threshold
+    logic ecc_valid;  // level: the live functional record is valid
   } amb_rsp_t;
 
   // REPAIR STATE
@@ -717,6 +859,11 @@ package amb_pkg;
   localparam logic [15:0] REG_FUSE_STATUS = 16'h0E00;
   localparam logic [15:0] REG_FUSE_CYCLES = 16'h0E04;
   localparam logic [15:0] REG_FUSE_VERIFY = 16'h0E08;
+  localparam logic [15:0] REG_ECC_CE_THRESHOLD = 16'h0F00;
+  localparam logic [15:0] REG_ECC_CAPTURE = 16'h0F04;
+  localparam logic [15:0] REG_ECC_INJECT = 16'h0F08;
+  localparam logic [15:0] REG_ECC_VALID_LO = 16'h0F0C;
+  localparam logic [15:0] REG_ECC_VALID_HI = 16'h0F10;
   localparam logic [15:0] REG_COLLAR_WINDOW = 16'h4000;  // + 0x100 c + 4 r, wait states
   localparam logic [15:0] REG_COLLAR_COUNT = 16'h8000;  // + 0x200 c + 4 r, wait states
 
@@ -738,7 +885,25 @@ package amb_pkg;
   localparam int unsigned INT_ONLINE_ERR = 3;
   localparam int unsigned INT_FUSE_ERR = 4;
   localparam int unsigned INT_OVERFLOW = 5;
-  localparam int unsigned INT_W = 6;
+  localparam int unsigned INT_ECC_UE = 6;
+  localparam int unsigned INT_ECC_CE = 7;
+  localparam int unsigned INT_W = 8;
+
+  // Fields of ECC_INJECT
+  localparam int unsigned ECC_INJ_COLLAR = 0;  // [5:0]
+  localparam int unsigned ECC_INJ_LANE = 6;  // [8:6]
+  localparam int unsigned ECC_INJ_VALID = 9;  // [10:9]
+  localparam int unsigned ECC_INJ_POS0 = 16;  // [23:16]
+  localparam int unsigned ECC_INJ_POS1 = 24;  // [31:24]
+
+  // ECC words of the collar window
+  localparam int unsigned WIN_ECC_STATE = 48;
+  localparam int unsigned WIN_ECC_FUNC_REC = 49;
+  localparam int unsigned WIN_ECC_FUNC_ADDR = 50;
+  localparam int unsigned WIN_ECC_FUNC_COUNT = 51;
+  localparam int unsigned WIN_ECC_ONLINE_REC = 52;
+  localparam int unsigned WIN_ECC_ONLINE_ADDR = 53;
+  localparam int unsigned WIN_ECC_ONLINE_COUNT = 54;
 
   // Bits of ERR_STATUS
   localparam int unsigned ERR_APB_CMD_REJECTED = 0;

@@ -1,1 +1,2 @@
+amb_ecc_pkg.sv
 amb_pkg.sv

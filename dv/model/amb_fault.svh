@@ -406,3 +406,53 @@ class amb_fault_read_disturb extends amb_fault;
     array.fault_state[id] = count;
   endfunction
 endclass
+
+// TRANSIENT
+// A cell that reads inverted for the next reads of its word and then reads true again, for
+// example a particle strike on the bit line or sense amplifier. The cell itself keeps its value,
+// so a write is not needed to clear it. Only reads of the word through the read port count.
+class amb_fault_transient extends amb_fault;
+  int unsigned word;
+  int unsigned bit_index;
+  int unsigned count;  // reads that see the inversion
+
+  function new(int unsigned word, int unsigned bit_index, int unsigned count);
+    super.new("transient");
+    this.word = word;
+    this.bit_index = bit_index;
+    this.count = count;
+  endfunction
+
+  virtual function string describe();
+    return $sformatf("transient word %0d bit %0d for %0d reads", word, bit_index, count);
+  endfunction
+
+  virtual function void cover_words(inout int unsigned words[$]);
+    words.push_back(word);
+  endfunction
+
+  // Reads of the word taken so far, kept in the array so that copies count on their own
+  function longint unsigned used(amb_fault_array array);
+    return array.fault_state.exists(id) ? array.fault_state[id] : 0;
+  endfunction
+
+  function bit active(amb_fault_array array);
+    return used(array) < longint'(count);
+  endfunction
+
+  virtual function amb_word_t filter_read(amb_fault_array array, longint cycle,
+                                          amb_word_t value);
+    amb_word_t result = value;
+    if (array.decode_cycle[0] == cycle && array.decode_addr[0] == word && active(array))
+      result[bit_index] = !result[bit_index];
+    return result;
+  endfunction
+
+  virtual function void observe(amb_fault_array array, bit is_read, int unsigned targets[$],
+                                longint cycle);
+    bit hit = 1'b0;
+    if (!is_read) return;
+    foreach (targets[k]) if (targets[k] == word) hit = 1'b1;
+    if (hit && active(array)) array.fault_state[id] = used(array) + 1;
+  endfunction
+endclass

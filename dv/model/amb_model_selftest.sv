@@ -157,6 +157,82 @@ module amb_model_selftest;
     check(value == 32'h0000_00FF, $sformatf("after the faults cleared: word reads 0x%08h", value));
   endtask
 
+
+  // ECC MODEL
+  // Code properties per lane width, the record rules on a hand-worked sequence, and a transient
+  // cell through the SRAM model
+  task automatic test_ecc_model();
+    amb_ecc_e widths[4] = '{ECC_D16, ECC_D32, ECC_D64, ECC_D128};
+    amb_shape_t two_lanes = with_ecc(make_shape(64, 144, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0),
+                                     ECC_D64);
+    amb_ecc_report report = new(two_lanes, 0);
+    amb_ecc_read_t r;
+    amb_word_t stored;
+    amb_word_t flip;
+    foreach (widths[k]) begin
+      string text;
+      int unsigned failures = amb_ecc_code::self_check(widths[k], text);
+      check(failures == 0, $sformatf("ECC %s: %0d decodes wrong:%s", widths[k].name(), failures,
+                                     text));
+    end
+    // Codeword of 0 is 0, and a single data bit stores its table column
+    check(amb_ecc_code::encode(two_lanes, '0) == '0, "codeword of data 0");
+    stored = amb_ecc_code::encode(two_lanes, 144'h1 << 64);
+    check(stored[72+64+:8] == 8'h07 && stored[71:0] == '0, $sformatf(
+          "data bit 0 of lane 1 stores %0h", stored));
+
+    // Lane 1 uncorrectable and lane 0 corrected: both flags, the UE lane reported
+    stored = amb_ecc_code::encode(two_lanes, {16'h0, 64'hDEAD_BEEF_0123_4567, 64'h89AB_CDEF_7654_3210});
+    stored[3] = !stored[3];
+    stored[72+5] = !stored[72+5];
+    stored[72+70] = !stored[72+70];
+    r = amb_ecc_code::decode(two_lanes, stored);
+    check(r.corrected && r.uncorrectable && r.lane == 1 && r.data[63:0] == 64'h89AB_CDEF_7654_3210,
+          "two lanes: CE in lane 0 and UE in lane 1");
+
+    // Records: fill, CE overflow, UE overwrites with overflow kept, UE overflow; threshold 2
+    report.threshold = 2;
+    check(!report.error_read(0, 0, 5, 0, 7), "first CE below the threshold");
+    check(report.error_read(0, 0, 6, 0, 8), "second CE reaches threshold 2");
+    check(report.live[0].valid && !report.live[0].ue && report.live[0].addr == 5 &&
+          report.live[0].overflow, "CE record kept with overflow");
+    void'(report.error_read(0, 1, 9, 1, 3));
+    check(report.live[0].ue && report.live[0].addr == 9 && report.live[0].overflow,
+          "UE overwrites a CE record, overflow kept");
+    void'(report.error_read(0, 1, 10, 0, 4));
+    check(report.live[0].addr == 9 && report.live_ue[0] == 2 && report.live_ce[0] == 2,
+          "second UE leaves the record");
+    report.capture();
+    check(report.rec_word(0) == 32'hE001_0003 && report.addr_word(0) == 9 &&
+          report.count_word(0) == 32'h0002_0002 && !report.live[0].valid,
+          $sformatf("snapshot 0x%08h 0x%08h", report.rec_word(0), report.count_word(0)));
+    void'(report.error_read(0, 1, 11, 0, 4));
+    check(!report.live[0].overflow && report.live[0].ue, "a UE fills an empty record");
+
+    // Injection: a write of another lane keeps it armed, the armed lane takes it once
+    report.inject_write(1, 2'b11, 4, 4);
+    check(report.take(1) == '0 && report.armed, "write of lane 0 leaves lane 1 armed");
+    flip = report.take(3);
+    check(flip == (amb_word_t'(1) << (72 + 4)) && !report.armed && report.taken,
+          "equal positions invert one bit once");
+    check(report.take(3) == '0, "injection taken once");
+
+    // Transient cell: two reads inverted, then the cell reads true
+    begin
+      amb_fault_array array = sram_get(4, 1'b0);
+      amb_fault_transient fault;
+      array.cells[7] = 'h3C;
+      fault = new(7, 1, 2);
+      array.inject(fault);
+      check(array.read(100, 7) == 'h3E, "transient: first read inverted");
+      check(array.read(102, 6) == array.cells[6], "transient: other word untouched");
+      check(array.read(104, 7) == 'h3E, "transient: second read inverted");
+      check(array.read(106, 7) == 'h3C, "transient: third read true");
+      check(array.cells[7] == 'h3C, "transient: cell unchanged");
+      array.clear_faults();
+    end
+  endtask
+
   initial begin
     amb_model_check model_check;
     req = '0;
@@ -171,6 +247,7 @@ module amb_model_selftest;
     end
     test_sram_model();
     test_fuse_model();
+    test_ecc_model();
     if (errors == 0) $display("PASS amb_model_selftest");
     else $display("FAIL amb_model_selftest: %0d errors", errors);
     $finish;

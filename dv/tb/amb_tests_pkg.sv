@@ -18,6 +18,7 @@ package amb_tests_pkg;
   `include "cover_tests.svh"
   `include "tap_reset_tests.svh"
   `include "tap_audit_tests.svh"
+  `include "ecc_tests.svh"
 `endif
 
 endpackage

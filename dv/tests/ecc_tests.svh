@@ -1,0 +1,669 @@
+// ECC SCOREBOARD OF ONE COLLAR
+// Watches the functional port of one ECC collar at the pins. Every accepted write is encoded by
+// the model into the stored codeword it expects, with an armed injection taken where the write
+// reaches the armed lane. Every accepted read is predicted from that codeword with the test's
+// stuck and transient cells applied, decoded by the model, and checked at read_lat + 1 cycles:
+// data, both flags and zero bits above F. Reads with an error feed the collar's report model.
+typedef struct {
+  longint unsigned due;
+  int unsigned addr;
+  bit known;
+  amb_ecc_read_t r;
+} amb_ecc_expect_t;
+
+typedef struct {
+  int unsigned addr;
+  int unsigned bit_index;
+  int unsigned left;
+} amb_ecc_transient_t;
+
+class amb_ecc_board;
+  virtual amb_tb_if vif;
+  amb_func_driver drv;
+  amb_shape_t shape;
+  int unsigned collar;
+  int unsigned lat;
+  int unsigned func_w;
+  int unsigned lanes;
+  amb_ecc_report report;
+  amb_repair_map mapping;
+
+  amb_word_t image[int unsigned];  // stored codeword by logical word
+  int unsigned known_lanes[int unsigned];
+  amb_word_t stuck_mask[int unsigned];
+  amb_word_t stuck_value[int unsigned];
+  amb_ecc_transient_t transients[$];
+  amb_ecc_expect_t expect_q[$];
+
+  bit auto_report = 1'b1;  // feed returned errors to the report
+  bit in_reset = 1'b0;
+
+  // Counters
+  int unsigned reads = 0;
+  int unsigned writes = 0;
+  int unsigned checked = 0;
+  int unsigned ce_reads = 0;
+  int unsigned ue_reads = 0;
+  int unsigned func_reads[int unsigned];  // functional reads accepted per word
+  longint unsigned last_error_cycle = 0;
+  amb_ecc_expect_t last_return;
+
+  function new(virtual amb_tb_if vif, amb_func_driver drv, amb_shape_t shape, int unsigned collar);
+    this.vif = vif;
+    this.drv = drv;
+    this.shape = shape;
+    this.collar = collar;
+    lat = shape_func_lat(shape);
+    func_w = shape_func_w(shape);
+    lanes = shape_lanes(shape);
+    report = new(shape, collar);
+    mapping = new(shape);
+    adapt_driver();
+  endfunction
+
+  // The driver checks data against its own image; it is set to the functional width, the ECC
+  // latency and whole lanes, and is given only directed accesses
+  function void adapt_driver();
+    drv.width = func_w;
+    drv.be_w = shape_func_be_w(shape);
+    drv.lat = lat;
+    drv.random_be = 1'b0;
+    drv.util_pct = 0;
+  endfunction
+
+  function int unsigned all_lanes();
+    return (1 << lanes) - 1;
+  endfunction
+
+  function logic [MAX_DATA_W-1:0] func_mask();
+    return (MAX_DATA_W'(1) << func_w) - 1;
+  endfunction
+
+  function int unsigned phys(int unsigned a);
+    return mapping.physical_word(a);
+  endfunction
+
+  // EXPECTED MEMORY
+  function void set_word(int unsigned a, amb_word_t stored);
+    image[a] = stored;
+    known_lanes[a] = all_lanes();
+  endfunction
+
+  function void set_all(amb_word_t stored);
+    for (int unsigned a = 0; a < shape.words; a++) set_word(a, stored);
+  endfunction
+
+  function void forget();
+    image.delete();
+    known_lanes.delete();
+  endfunction
+
+  function void add_stuck(int unsigned a, int unsigned bit_index, bit value);
+    amb_word_t m = stuck_mask.exists(a) ? stuck_mask[a] : '0;
+    amb_word_t v = stuck_value.exists(a) ? stuck_value[a] : '0;
+    m[bit_index] = 1'b1;
+    v[bit_index] = value;
+    stuck_mask[a] = m;
+    stuck_value[a] = v;
+  endfunction
+
+  function void add_transient(int unsigned a, int unsigned bit_index, int unsigned count);
+    amb_ecc_transient_t t;
+    t.addr = a;
+    t.bit_index = bit_index;
+    t.left = count;
+    transients.push_back(t);
+  endfunction
+
+  function void clear_faults();
+    stuck_mask.delete();
+    stuck_value.delete();
+    transients.delete();
+  endfunction
+
+  // Stored word a read returns now, without using up transients
+  function amb_word_t peek(int unsigned a);
+    amb_word_t stored = image.exists(a) ? image[a] : '0;
+    if (stuck_mask.exists(a)) stored = (stored & ~stuck_mask[a]) | (stuck_value[a] & stuck_mask[a]);
+    foreach (transients[k])
+      if (transients[k].addr == a && transients[k].left != 0)
+        stored[transients[k].bit_index] = !stored[transients[k].bit_index];
+    return stored;
+  endfunction
+
+  function amb_ecc_read_t predict(int unsigned a);
+    return amb_ecc_code::decode(shape, peek(a));
+  endfunction
+
+  function bit word_known(int unsigned a);
+    return known_lanes.exists(a) && known_lanes[a] == all_lanes();
+  endfunction
+
+  // PORT EVENTS
+  function void on_read(int unsigned a);
+    amb_ecc_expect_t e;
+    int n;
+    e.due = vif.cycle + lat;
+    e.addr = a;
+    e.known = word_known(a);
+    e.r = predict(a);
+    foreach (transients[k]) if (transients[k].addr == a && transients[k].left != 0) transients[k].left--;
+    expect_q.push_back(e);
+    reads++;
+    func_reads[a] = (func_reads.exists(a) ? func_reads[a] : 0) + 1;
+    if (!e.known)
+      amb_report::error($sformatf("collar %0d: test reads word %0d, which it never wrote whole",
+                                  collar, a));
+    // The driver's image holds the written data, which an uncorrectable read does not return
+    n = drv.rd_expect.size();
+    if ((e.r.uncorrectable || !e.known) && n > 0 && drv.rd_expect[n-1].addr == a) begin
+      drv.rd_expect[n-1].known = '0;
+      drv.rd_expect[n-1].alt_known = '0;
+    end
+  endfunction
+
+  function void on_write(int unsigned a, logic [MAX_DATA_W-1:0] data, logic [MAX_BE_W-1:0] be);
+    int unsigned write_lanes = amb_ecc_code::write_lanes(shape, be);
+    amb_word_t stored = amb_ecc_code::encode(shape, data & func_mask());
+    amb_word_t flip = report.take(write_lanes);
+    amb_word_t bits = '0;
+    for (int unsigned l = 0; l < lanes; l++)
+      if (write_lanes[l]) bits |= amb_ecc_code::lane_bits(shape, l);
+    image[a] = ((image.exists(a) ? image[a] : '0) & ~bits) | ((stored ^ flip) & bits);
+    known_lanes[a] = (known_lanes.exists(a) ? known_lanes[a] : 0) | write_lanes;
+    writes++;
+  endfunction
+
+  function void on_return(amb_func_rsp_t rsp);
+    amb_ecc_expect_t e;
+    logic [MAX_DATA_W-1:0] data = rsp.rd_data;
+    if (expect_q.size() == 0 || expect_q[0].due != vif.cycle) begin
+      amb_report::error($sformatf("collar %0d: ECC read data valid with no read due", collar));
+      return;
+    end
+    e = expect_q.pop_front();
+    last_return = e;
+    checked++;
+    if (e.known) begin
+      amb_report::check((data & func_mask()) == e.r.data, $sformatf(
+                        "collar %0d: read of word %0d returned 0x%0h, model 0x%0h", collar, e.addr,
+                        data & func_mask(), e.r.data));
+      amb_report::check(rsp.rd_corrected === e.r.corrected &&
+                        rsp.rd_uncorrectable === e.r.uncorrectable, $sformatf(
+                        "collar %0d: read of word %0d flags corrected %0b uncorrectable %0b, model %0b %0b",
+                        collar, e.addr, rsp.rd_corrected, rsp.rd_uncorrectable, e.r.corrected,
+                        e.r.uncorrectable));
+    end
+    amb_report::check((data & ~func_mask()) == '0, $sformatf(
+                      "collar %0d: read data at and above bit %0d not zero", collar, func_w));
+    if (e.r.corrected || e.r.uncorrectable) begin
+      last_error_cycle = vif.cycle;
+      if (e.r.uncorrectable) ue_reads++;
+      else ce_reads++;
+      if (auto_report) void'(report.read_result(1'b0, e.addr, e.r));
+    end
+  endfunction
+
+  task automatic run();
+    amb_func_req_t req;
+    amb_func_rsp_t rsp;
+    forever begin
+      @(negedge vif.clk);
+      #2;
+      if (vif.rst_n !== 1'b1) begin
+        if (!in_reset) begin
+          expect_q.delete();
+          report.reset();
+        end
+        in_reset = 1'b1;
+        continue;
+      end
+      in_reset = 1'b0;
+      req = vif.func_req[collar];
+      rsp = vif.func_rsp[collar];
+      if (rsp.rd_valid === 1'b1) on_return(rsp);
+      else if (rsp.rd_corrected === 1'b1 || rsp.rd_uncorrectable === 1'b1)
+        amb_report::error($sformatf("collar %0d: ECC flag high without read data", collar));
+      else if (expect_q.size() != 0 && expect_q[0].due <= vif.cycle) begin
+        amb_report::error($sformatf("collar %0d: read of word %0d not back %0d cycles after accept",
+                                    collar, expect_q[0].addr, lat));
+        void'(expect_q.pop_front());
+      end
+      // A 1R1W read and write of one word in one cycle reads first
+      if (req.rd_valid === 1'b1 && rsp.rd_ready === 1'b1) on_read(int'(req.rd_addr) % shape.words);
+      if (req.wr_valid === 1'b1 && rsp.wr_ready === 1'b1)
+        on_write(int'(req.wr_addr) % shape.words, req.wr_data, req.wr_be);
+    end
+  endtask
+
+  function bit idle();
+    return expect_q.size() == 0 && drv.idle();
+  endfunction
+endclass
+
+// ECC KIT
+// Scoreboards of every ECC collar and the register helpers of the ECC tests, usable from any
+// test base.
+class amb_ecc_kit;
+  amb_test_base t;
+  amb_env env;
+  amb_cfg_t cfg;
+  amb_ecc_board boards[int unsigned];
+  int unsigned collars[$];  // ECC collars in order
+  int unsigned ue_at_clear = 0;
+  int unsigned ce_at_clear = 0;
+  bit any_ce_set = 1'b0;  // a threshold pulse since the last clear of INT_ECC_CE
+
+  function new(amb_test_base t);
+    this.t = t;
+    env = t.env;
+    cfg = t.cfg;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (shape_has_ecc(cfg.shape[c])) begin
+        boards[c] = new(env.vif, env.func[c], cfg.shape[c], c);
+        collars.push_back(c);
+      end
+  endfunction
+
+  task automatic start();
+    foreach (boards[c]) begin
+      automatic amb_ecc_board b = boards[c];
+      fork
+        b.run();
+      join_none
+    end
+  endtask
+
+  function logic [15:0] window(int unsigned c, int unsigned r);
+    return REG_COLLAR_WINDOW + 16'(256 * c + 4 * r);
+  endfunction
+
+  function void set_threshold_model(int unsigned value);
+    foreach (boards[c]) boards[c].report.threshold = value;
+  endfunction
+
+  task automatic set_threshold(int unsigned value);
+    t.reg_write_ok(REG_ECC_CE_THRESHOLD, 32'(value));
+    t.wait_clk(12);
+    set_threshold_model(value);
+  endtask
+
+  // Functional accesses through the driver
+  function logic [MAX_DATA_W-1:0] random_data();
+    logic [MAX_DATA_W-1:0] data;
+    for (int k = 0; k < MAX_DATA_W / 32 + 1; k++) data[32*k+:32] = $urandom;
+    return data;
+  endfunction
+
+  function void write(int unsigned c, int unsigned a, logic [MAX_DATA_W-1:0] data,
+                      int unsigned lanes = 32'hFFFF_FFFF);
+    amb_ecc_board b = boards[c];
+    int unsigned l = cfg.shape[c].whole_word ? b.all_lanes() : (lanes & b.all_lanes());
+    env.func[c].push_write(a, data & b.func_mask(), amb_ecc_code::lane_be(cfg.shape[c], l));
+  endfunction
+
+  function void read(int unsigned c, int unsigned a);
+    env.func[c].push_read(a);
+  endfunction
+
+  // Wait until every board and driver is idle, then for the error to reach the records
+  task automatic quiesce(int unsigned max_cycles = 400000);
+    longint unsigned start = env.vif.cycle;
+    forever begin
+      bit all = 1'b1;
+      foreach (boards[c]) if (!boards[c].idle()) all = 1'b0;
+      if (all) break;
+      if (env.vif.cycle - start > max_cycles) begin
+        t.error($sformatf("ECC traffic not idle after %0d cycles", max_cycles));
+        foreach (boards[c]) begin
+          boards[c].drv.drop_all();
+          boards[c].expect_q.delete();
+        end
+        break;
+      end
+      @(negedge env.vif.clk);
+    end
+    t.wait_clk(16);
+  endtask
+
+  // Write every word of the list with random data, all lanes
+  task automatic fill(int unsigned c, int unsigned words[$]);
+    foreach (words[k]) write(c, words[k], random_data());
+    quiesce();
+  endtask
+
+  // REGISTERS
+  function logic [31:0] inject_word(int unsigned c, int unsigned lane, bit [1:0] valid,
+                                    int unsigned pos0, int unsigned pos1);
+    return 32'(c) | (32'(lane) << ECC_INJ_LANE) | (32'(valid) << ECC_INJ_VALID) |
+        (32'(pos0 & 8'hFF) << ECC_INJ_POS0) | (32'(pos1 & 8'hFF) << ECC_INJ_POS1);
+  endfunction
+
+  task automatic arm(int unsigned c, int unsigned lane, bit [1:0] valid, int unsigned pos0,
+                     int unsigned pos1);
+    t.reg_write_ok(REG_ECC_INJECT, inject_word(c, lane, valid, pos0, pos1));
+    t.wait_clk(12);
+    boards[c].report.inject_write(lane, valid, pos0, pos1);
+  endtask
+
+  task automatic capture(int unsigned c, amb_via_e via = VIA_APB);
+    t.reg_write_ok(REG_ECC_CAPTURE, 32'(c), via);
+    t.wait_clk(12);
+    boards[c].report.capture();
+  endtask
+
+  // ECC_STATE, the live bits against the model
+  task automatic expect_state(int unsigned c, string what, amb_via_e via = VIA_APB);
+    amb_ecc_report r = boards[c].report;
+    t.reg_expect(window(c, WIN_ECC_STATE), r.state_word(), r.state_mask(), via,
+                 $sformatf("collar %0d ECC_STATE %s", c, what));
+  endtask
+
+  // The six snapshot words against the model
+  task automatic expect_snapshot(int unsigned c, string what, amb_via_e via = VIA_APB);
+    amb_ecc_report r = boards[c].report;
+    logic [31:0] seen[6];
+    logic [31:0] want[6];
+    bit same = 1'b1;
+    for (int unsigned s = 0; s < 2; s++) begin
+      want[3*s] = r.rec_word(s);
+      want[3*s+1] = r.addr_word(s);
+      want[3*s+2] = r.count_word(s);
+    end
+    for (int unsigned k = 0; k < 6; k++) begin
+      t.reg_read(window(c, WIN_ECC_FUNC_REC + k), seen[k], via);
+      t.check(!t.last_err, $sformatf("collar %0d: window word %0d answered an error", c,
+                                     WIN_ECC_FUNC_REC + k));
+      if (seen[k] !== want[k]) same = 1'b0;
+    end
+    t.check(same, $sformatf(
+            "collar %0d %s: snapshot FUNC %08h %08h %08h ONLINE %08h %08h %08h, model FUNC %08h %08h %08h (%s) ONLINE %08h %08h %08h (%s)",
+            c, what, seen[0], seen[1], seen[2], seen[3], seen[4], seen[5], want[0], want[1],
+            want[2], r.rec_text(r.snap[0], r.snap_ce[0], r.snap_ue[0]), want[3], want[4], want[5],
+            r.rec_text(r.snap[1], r.snap_ce[1], r.snap_ue[1])));
+  endtask
+
+  // Capture and check the snapshot, then the live state that the capture cleared
+  task automatic capture_check(int unsigned c, string what, amb_via_e via = VIA_APB);
+    expect_state(c, {what, ", before the capture"}, via);
+    capture(c, via);
+    expect_snapshot(c, what, via);
+    expect_state(c, {what, ", after the capture"}, via);
+  endtask
+
+  task automatic expect_valid(string what);
+    logic [63:0] want = '0;
+    foreach (boards[c]) want[c] = boards[c].report.live[0].valid;
+    t.reg_expect(REG_ECC_VALID_LO, want[31:0], '1, VIA_APB, {"ECC_VALID_LO ", what});
+    t.reg_expect(REG_ECC_VALID_HI, want[63:32], '1, VIA_APB, {"ECC_VALID_HI ", what});
+  endtask
+
+  // INT_STATUS bits 6 and 7 against the pulses the models raised since the last clear, and irq
+  // with both enabled; then both cleared
+  task automatic expect_ints(string what);
+    logic [31:0] status;
+    int unsigned ue = 0;
+    int unsigned ce = 0;
+    bit want_ue;
+    bit want_ce;
+    foreach (boards[c]) begin
+      ue += boards[c].report.ue_pulses;
+      ce += boards[c].report.ce_pulses;
+    end
+    want_ue = ue != ue_at_clear;
+    want_ce = ce != ce_at_clear;
+    t.reg_read(REG_INT_STATUS, status);
+    t.check(status[INT_ECC_UE] == want_ue && status[INT_ECC_CE] == want_ce, $sformatf(
+            "%s: INT_STATUS 0x%02h, ECC_UE %0b (%0d uncorrectable reads) and ECC_CE %0b (%0d threshold crossings) expected",
+            what, status, want_ue, ue - ue_at_clear, want_ce, ce - ce_at_clear));
+    t.check(env.vif.irq === (want_ue || want_ce), $sformatf(
+            "%s: irq %0b with INT_ENABLE ECC_UE and ECC_CE, expected %0b", what, env.vif.irq,
+            want_ue || want_ce));
+    t.reg_write_ok(REG_INT_STATUS, (32'h1 << INT_ECC_UE) | (32'h1 << INT_ECC_CE));
+    ue_at_clear = ue;
+    ce_at_clear = ce;
+  endtask
+
+  task automatic clear_ints();
+    int unsigned ue = 0;
+    int unsigned ce = 0;
+    foreach (boards[c]) begin
+      ue += boards[c].report.ue_pulses;
+      ce += boards[c].report.ce_pulses;
+    end
+    t.reg_write_ok(REG_INT_STATUS, (32'h1 << INT_ECC_UE) | (32'h1 << INT_ECC_CE));
+    ue_at_clear = ue;
+    ce_at_clear = ce;
+  endtask
+
+  // Random distinct words of collar c
+  function void pick_words(int unsigned c, int unsigned count, output int unsigned words[$]);
+    bit used[int unsigned];
+    words.delete();
+    while (words.size() < count) begin
+      int unsigned a = $urandom_range(int'(cfg.shape[c].words) - 1);
+      if (!used.exists(a)) begin
+        used[a] = 1'b1;
+        words.push_back(a);
+      end
+    end
+  endfunction
+
+  function int unsigned lane_w(int unsigned c);
+    return amb_ecc_code::lane_w(cfg.shape[c].ecc);
+  endfunction
+
+  function int unsigned data_w(int unsigned c);
+    return ecc_data_w(cfg.shape[c].ecc);
+  endfunction
+endclass
+
+// ECC TEST BASE
+class amb_ecc_test_base extends amb_online_test_base;
+  amb_ecc_kit kit;
+
+  task automatic ecc_setup();
+    string text;
+    kit = new(this);
+    check(kit.collars.size() != 0, "the build has no ECC collar");
+    kit.start();
+    reg_write_ok(REG_INT_ENABLE, (32'h1 << INT_ECC_UE) | (32'h1 << INT_ECC_CE));
+  endtask
+
+  function amb_ecc_board board(int unsigned c);
+    return kit.boards[c];
+  endfunction
+
+  function int unsigned phys(int unsigned c, int unsigned a);
+    return kit.boards[c].phys(a);
+  endfunction
+
+  // A stuck cell at stored bit b of word a, in the macro and in the scoreboard
+  function void stuck(int unsigned c, int unsigned a, int unsigned b, bit value);
+    amb_fault_stuck fault;
+    fault = new(phys(c, a), b, value);
+    main_array(c).inject(fault);
+    board(c).add_stuck(a, b, value);
+  endfunction
+
+  function void transient(int unsigned c, int unsigned a, int unsigned b, int unsigned count);
+    amb_fault_transient fault;
+    fault = new(phys(c, a), b, count);
+    main_array(c).inject(fault);
+    board(c).add_transient(a, b, count);
+  endfunction
+
+  // Collars of the list whose depth is at most the limit
+  function void ecc_collars_upto(int unsigned depth, output int unsigned list[$]);
+    list.delete();
+    foreach (kit.collars[k])
+      if (cfg.shape[kit.collars[k]].words <= depth) list.push_back(kit.collars[k]);
+  endfunction
+
+  function logic [63:0] mask_of(int unsigned list[$]);
+    logic [63:0] m = '0;
+    foreach (list[k]) m[list[k]] = 1'b1;
+    return m;
+  endfunction
+
+  // March C- in repaired mode on the groups of the collars leaves every stored bit of their
+  // words 0, the codeword of data 0, also in every other collar of those groups
+  task automatic zero_fill(int unsigned list[$]);
+    bit pass;
+    logic [MAX_GROUPS-1:0] groups = groups_of(list);
+    march(list, MODE_REPAIRED, pass);
+    check(pass, "repaired-mode March C- to initialise the ECC collars failed");
+    foreach (kit.boards[c])
+      if (groups[cfg.shape[c].group]) kit.boards[c].set_all('0);
+  endtask
+
+  // Logical word of the last access of collar c's main macro in its log, or -1
+  function int last_logged_word(int unsigned c);
+    amb_fault_array main = main_array(c);
+    int n = main.access_log.size();
+    if (n == 0) return -1;
+    return int'(board(c).mapping.logical_word(main.access_log[n-1].word));
+  endfunction
+
+  // Reads and writes of physical word p in collar c's main macro log, from entry from on
+  function void logged(int unsigned c, int unsigned p, output int unsigned reads,
+                       output int unsigned writes, output longint first_read,
+                       input int unsigned from = 0);
+    amb_fault_array main = main_array(c);
+    reads = 0;
+    writes = 0;
+    first_read = -1;
+    foreach (main.access_log[i]) begin
+      if (i < from || main.access_log[i].word != p) continue;
+      if (main.access_log[i].write) writes++;
+      else begin
+        if (reads == 0) first_read = main.access_log[i].cycle;
+        reads++;
+      end
+    end
+  endfunction
+
+  function void log_on(int unsigned c, bit on);
+    main_array(c).access_log_on = on;
+    main_array(c).access_log.delete();
+  endfunction
+
+  // Random positions in a lane: one, or two different ones
+  function int unsigned random_pos(int unsigned c);
+    return $urandom_range(kit.lane_w(c) - 1);
+  endfunction
+
+  function void two_pos(int unsigned c, output int unsigned p, output int unsigned q);
+    p = random_pos(c);
+    do q = random_pos(c); while (q == p);
+  endfunction
+
+  // Write word a of collar c with an injection of the given positions in lane l and read it
+  // back; the scoreboard checks the read
+  task automatic inject_and_read(int unsigned c, int unsigned a, int unsigned l, bit [1:0] valid,
+                                 int unsigned p, int unsigned q);
+    kit.arm(c, l, valid, p, q);
+    kit.write(c, a, kit.random_data());
+    kit.read(c, a);
+    kit.quiesce();
+  endtask
+endclass
+
+// RANDOM TRAFFIC OVER STUCK AND TRANSIENT CELLS
+// On every ECC collar, 40 words with stuck cells in data and check bits (single, two in one
+// lane, one in each of two lanes) and transients of one to three reads (single, and two in one
+// lane), under four rounds of 300 random reads and lane-granular writes. Every read is checked
+// against the model for data and both flags; after each round the interrupt bits, irq,
+// ECC_VALID, ECC_STATE and, after a capture through the APB, every snapshot word are compared
+// with the model.
+class amb_test_ecc_traffic extends amb_ecc_test_base;
+  virtual task run();
+    int unsigned region[int unsigned][$];
+    int unsigned ce = 0;
+    int unsigned ue = 0;
+    int unsigned pulses = 0;
+    ecc_setup();
+    kit.set_threshold($urandom_range(6, 1));
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      kit.pick_words(c, 40, region[c]);
+      foreach (region[c][j]) kit.write(c, region[c][j], kit.random_data());
+    end
+    kit.quiesce();
+
+    // Stuck cells
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      int unsigned d = kit.data_w(c);
+      int unsigned w = kit.lane_w(c);
+      int unsigned lanes = board(c).lanes;
+      int unsigned l = $urandom_range(lanes - 1);
+      int unsigned p;
+      int unsigned q;
+      stuck(c, region[c][0], l * w + $urandom_range(d - 1), random_bit());
+      stuck(c, region[c][1], l * w + d + $urandom_range(w - d - 1), random_bit());
+      two_pos(c, p, q);
+      stuck(c, region[c][2], l * w + p, random_bit());
+      stuck(c, region[c][2], l * w + q, random_bit());
+      stuck(c, region[c][3], l * w + $urandom_range(d - 1), random_bit());
+      stuck(c, region[c][3], l * w + d + $urandom_range(w - d - 1), random_bit());
+      if (lanes > 1) begin
+        stuck(c, region[c][4], random_pos(c), random_bit());
+        stuck(c, region[c][4], (lanes - 1) * w + random_pos(c), random_bit());
+      end
+    end
+
+    for (int round = 0; round < 4; round++) begin
+      // Transients, placed while the port is quiet
+      foreach (kit.collars[k]) begin
+        int unsigned c = kit.collars[k];
+        int unsigned w = kit.lane_w(c);
+        int unsigned l = $urandom_range(board(c).lanes - 1);
+        int unsigned a;
+        int unsigned p;
+        int unsigned q;
+        for (int j = 0; j < 3; j++)
+          transient(c, region[c][5+$urandom_range(34)], l * w + random_pos(c), $urandom_range(3, 1));
+        a = region[c][5+$urandom_range(34)];
+        two_pos(c, p, q);
+        transient(c, a, l * w + p, 2);
+        transient(c, a, l * w + q, 2);
+      end
+      foreach (kit.collars[k]) begin
+        int unsigned c = kit.collars[k];
+        for (int op = 0; op < 300; op++) begin
+          int unsigned a = region[c][$urandom_range(region[c].size() - 1)];
+          if ($urandom_range(99) < 55) kit.read(c, a);
+          else kit.write(c, a, kit.random_data(), $urandom_range(board(c).all_lanes(), 1));
+        end
+      end
+      kit.quiesce();
+      kit.expect_valid($sformatf("after round %0d", round));
+      kit.expect_ints($sformatf("round %0d", round));
+      foreach (kit.collars[k])
+        kit.capture_check(kit.collars[k], $sformatf("round %0d", round));
+      kit.expect_valid($sformatf("after the captures of round %0d", round));
+    end
+    foreach (kit.boards[c]) begin
+      ce += kit.boards[c].ce_reads;
+      ue += kit.boards[c].ue_reads;
+      pulses += kit.boards[c].report.ce_pulses;
+      info($sformatf("collar %0d: %0d reads checked, %0d corrected, %0d uncorrectable", c,
+                     kit.boards[c].checked, kit.boards[c].ce_reads, kit.boards[c].ue_reads));
+    end
+    check(ce > 20 && ue > 8 && pulses > 0, $sformatf(
+          "traffic made too few errors to check: %0d corrected, %0d uncorrectable, %0d ECC_CE",
+          ce, ue, pulses));
+  endtask
+endclass
+
+// FACTORY
+function automatic amb_test_base amb_ecc_test_create(string name);
+  case (name)
+    "ecc_traffic": begin
+      amb_test_ecc_traffic test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

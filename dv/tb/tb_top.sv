@@ -248,6 +248,7 @@ module tb_top
     if (test == null) test = amb_cover_test_create(name);
     if (test == null) test = amb_tap_reset_test_create(name);
     if (test == null) test = amb_tap_audit_test_create(name);
+    if (test == null) test = amb_ecc_test_create(name);
 `endif
     return test;
   endfunction

@@ -657,11 +657,200 @@ class amb_test_ecc_traffic extends amb_ecc_test_base;
   endtask
 endclass
 
+// INJECTION
+// On every ECC collar: a single and a double injection, equal positions, position 1 alone, an
+// arm replaced by the next, and a disarm. A read and a write that leaves the armed lane out do
+// not take it; the write that writes the lane does, once, and ECC_STATE shows armed and taken.
+// The small ECC collars are then armed across a repaired-mode March and an online test, which
+// must not take it, and the next functional write does. Finally a word held in the CAM after a
+// WORD repair and a word in a spare row after a row repair take an injection in that store.
+class amb_test_ecc_inject extends amb_ecc_test_base;
+  task automatic kinds(int unsigned c);
+    int unsigned words[$];
+    int unsigned lanes = board(c).lanes;
+    int unsigned l = $urandom_range(lanes - 1);
+    int unsigned other = (l + 1) % lanes;
+    int unsigned p;
+    int unsigned q;
+    kit.pick_words(c, 8, words);
+    kit.fill(c, words);
+
+    // Single: neither a read nor a write without the lane takes it
+    p = random_pos(c);
+    kit.arm(c, l, 2'b01, p, 0);
+    kit.expect_state(c, "armed");
+    kit.read(c, words[0]);
+    kit.quiesce();
+    kit.expect_state(c, "armed, after a read");
+    if (lanes > 1 && !cfg.shape[c].whole_word) begin
+      kit.write(c, words[1], kit.random_data(), board(c).all_lanes() & ~(1 << l));
+      kit.quiesce();
+      kit.expect_state(c, "armed, after a write of the other lanes");
+      check(board(c).report.armed, "model took the injection on a write without its lane");
+    end
+    kit.write(c, words[0], kit.random_data(), 1 << l);
+    kit.quiesce();
+    kit.expect_state(c, "taken");
+    check(board(c).report.taken, "model did not take the injection");
+    kit.read(c, words[0]);
+    kit.read(c, words[0]);
+    kit.quiesce();
+    kit.capture_check(c, $sformatf("single injection lane %0d position %0d", l, p));
+
+    // Double, then equal positions, then position 1 alone
+    two_pos(c, p, q);
+    inject_and_read(c, words[2], other, 2'b11, p, q);
+    kit.capture_check(c, $sformatf("double injection lane %0d positions %0d %0d", other, p, q));
+    inject_and_read(c, words[3], l, 2'b11, p, p);
+    kit.capture_check(c, $sformatf("equal positions %0d", p));
+    inject_and_read(c, words[4], l, 2'b10, p, q);
+    kit.capture_check(c, $sformatf("position 1 alone, %0d", q));
+
+    // A second arm replaces the first
+    kit.arm(c, l, 2'b11, p, q);
+    p = random_pos(c);
+    inject_and_read(c, words[5], other, 2'b01, p, 0);
+    kit.capture_check(c, "an arm replaced by the next");
+
+    // Disarm: no valid position
+    kit.arm(c, l, 2'b01, p, 0);
+    kit.arm(c, l, 2'b00, 0, 0);
+    kit.expect_state(c, "disarmed");
+    kit.write(c, words[6], kit.random_data());
+    kit.read(c, words[6]);
+    kit.quiesce();
+    kit.capture_check(c, "after a disarm");
+  endtask
+
+  // Armed across a repaired-mode March and an online test
+  task automatic modes();
+    int unsigned list[$];
+    bit none[int unsigned];
+    int unsigned pos[int unsigned];
+    ecc_collars_upto(1024, list);
+    foreach (list[k]) begin
+      pos[list[k]] = random_pos(list[k]);
+      kit.arm(list[k], 0, 2'b01, pos[list[k]], 0);
+    end
+    zero_fill(list);
+    foreach (list[k]) kit.expect_state(list[k], "armed, after a repaired-mode March");
+    online_config(0, 0, mask_of(list));
+    online_start();
+    wait_passes(mask_of(list), 1, 200000);
+    online_stop();
+    expect_int(INT_ONLINE_ERR, 1'b0, "online test over zero codewords");
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      kit.expect_state(c, "armed, after an online test");
+      kit.write(c, 5, kit.random_data());
+      kit.read(c, 5);
+    end
+    kit.quiesce();
+    foreach (list[k]) kit.capture_check(list[k], "injection taken after a March and an online test");
+  endtask
+
+  // Word held in the CAM after a WORD repair
+  task automatic cam_word(int unsigned c);
+    amb_result_t result;
+    amb_fault_stuck fault;
+    bit pass;
+    int unsigned x = $urandom_range(int'(cfg.shape[c].words) - 1);
+    int unsigned reads;
+    int unsigned writes;
+    longint first;
+    int unsigned collars[$] = '{c};
+    fault = new(phys(c, x), $urandom_range(kit.lane_w(c) - 1), random_bit());
+    main_array(c).inject(fault);
+    march(collars, MODE_RAW, pass);
+    fault_rows = new[cfg.num_collars];
+    fault_words = new[cfg.num_collars];
+    fail_ops = new[cfg.num_collars];
+    maps = new[cfg.num_collars];
+    model_map(c);
+    check_result(c, 1, result);
+    check(result.words_used == 1 && result.state.word[0] == x, $sformatf(
+          "collar %0d: CAM entry for word %0d expected%s", c, x, amb_state_text(result.state)));
+    repair_apply();
+    board(c).set_all('0);
+    board(c).image.delete(x);
+    board(c).known_lanes.delete(x);
+    log_on(c, 1'b1);
+    inject_and_read(c, x, 0, 2'b01, random_pos(c), 0);
+    kit.capture_check(c, $sformatf("injection into CAM word %0d", x));
+    logged(c, phys(c, x), reads, writes, first);
+    check(reads == 0 && writes == 0, $sformatf(
+          "collar %0d: CAM word %0d reached the main macro (%0d reads, %0d writes)", c, x, reads,
+          writes));
+    log_on(c, 1'b0);
+  endtask
+
+  // Word in a spare row after a row repair: the spare-row macro holds the codeword with the
+  // injected bit inverted
+  task automatic spare_row_word(int unsigned c);
+    amb_result_t result;
+    bit pass;
+    int unsigned row = $urandom_range(rows_of(c) - 1);
+    int unsigned addrs[$];
+    int unsigned a;
+    int unsigned collars[$] = '{c};
+    amb_word_t held;
+    amb_word_t want;
+    bad_row(c, row);
+    march(collars, MODE_RAW, pass);
+    fault_rows = new[cfg.num_collars];
+    fault_words = new[cfg.num_collars];
+    fail_ops = new[cfg.num_collars];
+    maps = new[cfg.num_collars];
+    model_map(c);
+    check_result(c, 1, result);
+    check(result.state.row_valid[0] && result.state.row[0] == row, $sformatf(
+          "collar %0d: spare row 0 for row %0d expected%s", c, row, amb_state_text(result.state)));
+    repair_apply();
+    row_addresses(c, row, addrs);
+    a = addrs[$urandom_range(addrs.size() - 1)];
+    foreach (kit.boards[k])
+      if (cfg.shape[k].group == cfg.shape[c].group) kit.boards[k].set_all('0);
+    inject_and_read(c, a, 0, 2'b01, random_pos(c), 0);
+    kit.capture_check(c, $sformatf("injection into word %0d of spare row 0", a));
+    held = spare_array(c).cells[a%cfg.shape[c].mux] & ((amb_word_t'(1) << cfg.shape[c].data_bits) - 1);
+    want = board(c).image[a];
+    check(held == want, $sformatf(
+          "collar %0d: spare-row word of word %0d holds 0x%0h, expected the injected codeword 0x%0h",
+          c, a, held, want));
+  endtask
+
+  virtual task run();
+    ecc_setup();
+    foreach (kit.collars[k]) kinds(kit.collars[k]);
+    modes();
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      amb_shape_t s = cfg.shape[c];
+      if (!shape_has_ecc(s)) continue;
+      if (s.bira == BIRA_WORD) begin
+        cam_word(c);
+        break;
+      end
+    end
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      amb_shape_t s = cfg.shape[c];
+      if (shape_has_ecc(s) && s.spare_rows == 1 && s.words <= 1024) begin
+        spare_row_word(c);
+        break;
+      end
+    end
+    kit.expect_ints("injections");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
     "ecc_traffic": begin
       amb_test_ecc_traffic test = new();
+      return test;
+    end
+    "ecc_inject": begin
+      amb_test_ecc_inject test = new();
       return test;
     end
     default: return null;

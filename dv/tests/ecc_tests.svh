@@ -842,6 +842,142 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
   endtask
 endclass
 
+// RECORD RULES, SATURATION AND THE CE THRESHOLD
+// On every ECC collar, words that read corrected (A, C) and uncorrectable (B, D) through
+// injections, read in orders that exercise each record rule: fill, CE overflow, a UE over a CE
+// record with the overflow kept, UE overflow, a CE after a UE, and a read with a CE in one lane
+// and a UE in another. On the first ECC collar the threshold is then 0, 1 and 5 (raised again
+// after a capture), and 0xFFFF with 65,540 corrected and 65,540 uncorrectable reads, which
+// saturate both counts.
+class amb_test_ecc_record_rules extends amb_ecc_test_base;
+  int unsigned a_word[int unsigned];
+  int unsigned b_word[int unsigned];
+
+  task automatic read_seq(int unsigned c, int unsigned order[$], string what);
+    foreach (order[k]) kit.read(c, order[k]);
+    kit.quiesce();
+    kit.capture_check(c, what);
+  endtask
+
+  task automatic rules(int unsigned c);
+    int unsigned words[$];
+    int unsigned a;
+    int unsigned b;
+    int unsigned c2;
+    int unsigned d2;
+    int unsigned p;
+    int unsigned q;
+    int unsigned lanes = board(c).lanes;
+    int unsigned none[$];
+    kit.pick_words(c, 6, words);
+    kit.fill(c, words);
+    a = words[0];
+    b = words[1];
+    c2 = words[2];
+    d2 = words[3];
+    a_word[c] = a;
+    b_word[c] = b;
+    kit.arm(c, 0, 2'b01, random_pos(c), 0);
+    kit.write(c, a, kit.random_data());
+    kit.quiesce();
+    two_pos(c, p, q);
+    kit.arm(c, lanes - 1, 2'b11, p, q);
+    kit.write(c, b, kit.random_data());
+    kit.quiesce();
+    kit.arm(c, lanes - 1, 2'b01, random_pos(c), 0);
+    kit.write(c, c2, kit.random_data());
+    kit.quiesce();
+    two_pos(c, p, q);
+    kit.arm(c, 0, 2'b11, p, q);
+    kit.write(c, d2, kit.random_data());
+    kit.quiesce();
+    kit.capture_check(c, "before the sequences");
+
+    read_seq(c, '{a, c2, b, d2}, "CE, CE overflow, UE over the CE, UE overflow");
+    read_seq(c, '{b, a}, "UE, then CE overflow");
+    read_seq(c, '{a, b}, "CE, then a UE over it without overflow");
+    read_seq(c, '{d2}, "a single UE");
+    read_seq(c, '{c2}, "a single CE");
+    read_seq(c, none, "no error");
+
+    // Lane 0 corrected and the last lane uncorrectable in one read: counted once as a UE
+    if (lanes > 1 && !cfg.shape[c].whole_word) begin
+      int unsigned e = words[4];
+      two_pos(c, p, q);
+      kit.arm(c, lanes - 1, 2'b11, p, q);
+      kit.write(c, e, kit.random_data());
+      kit.quiesce();
+      kit.arm(c, 0, 2'b01, random_pos(c), 0);
+      kit.write(c, e, kit.random_data(), 1);
+      kit.quiesce();
+      read_seq(c, '{e}, "CE in lane 0 and UE in the last lane");
+      // And two corrected lanes: the lowest is recorded
+      kit.arm(c, lanes - 1, 2'b01, random_pos(c), 0);
+      kit.write(c, e, kit.random_data(), 1 << (lanes - 1));
+      kit.quiesce();
+      read_seq(c, '{e}, "CE in lane 0 and in the last lane");
+    end
+  endtask
+
+  task automatic reads(int unsigned c, int unsigned a, int unsigned n);
+    for (int unsigned k = 0; k < n; k++) kit.read(c, a);
+    kit.quiesce(n * 4 + 1000);
+  endtask
+
+  task automatic threshold(int unsigned c);
+    int unsigned a = a_word[c];
+    int unsigned b = b_word[c];
+    kit.clear_ints();
+    kit.set_threshold(0);
+    reads(c, a, 10);
+    kit.expect_ints("threshold 0, 10 corrected reads");
+    kit.capture_check(c, "threshold 0");
+
+    kit.set_threshold(1);
+    reads(c, a, 1);
+    kit.expect_ints("threshold 1, first corrected read");
+    reads(c, a, 3);
+    kit.expect_ints("threshold 1, three more corrected reads");
+    kit.capture_check(c, "threshold 1");
+
+    kit.set_threshold(5);
+    reads(c, a, 4);
+    kit.expect_ints("threshold 5, four corrected reads");
+    reads(c, a, 1);
+    kit.expect_ints("threshold 5, fifth corrected read");
+    reads(c, a, 5);
+    kit.expect_ints("threshold 5, five more");
+    kit.capture_check(c, "threshold 5, ten reads");
+    reads(c, a, 5);
+    kit.expect_ints("threshold 5, five reads after a capture");
+    kit.capture_check(c, "threshold 5 again");
+
+    // Saturation
+    kit.set_threshold(16'hFFFF);
+    reads(c, a, 65534);
+    kit.expect_ints("threshold 0xFFFF, 65,534 corrected reads");
+    kit.expect_state(c, "65,534 corrected reads");
+    reads(c, a, 1);
+    kit.expect_ints("threshold 0xFFFF, 65,535th corrected read");
+    reads(c, a, 5);
+    kit.expect_ints("threshold 0xFFFF, corrected count saturated");
+    reads(c, b, 65540);
+    kit.expect_ints("65,540 uncorrectable reads");
+    check(board(c).report.live_ce[0] == 16'hFFFF && board(c).report.live_ue[0] == 16'hFFFF,
+          "model counts not saturated");
+    kit.capture_check(c, "both counts saturated");
+    kit.set_threshold(0);
+  endtask
+
+  virtual task run();
+    ecc_setup();
+    foreach (kit.collars[k]) rules(kit.collars[k]);
+    kit.expect_ints("record rules");
+    threshold(kit.collars[0]);
+    kit.expect_valid("at the end");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
@@ -851,6 +987,10 @@ function automatic amb_test_base amb_ecc_test_create(string name);
     end
     "ecc_inject": begin
       amb_test_ecc_inject test = new();
+      return test;
+    end
+    "ecc_record_rules": begin
+      amb_test_ecc_record_rules test = new();
       return test;
     end
     default: return null;

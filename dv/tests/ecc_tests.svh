@@ -978,6 +978,151 @@ class amb_test_ecc_record_rules extends amb_ecc_test_base;
   endtask
 endclass
 
+// DR-13: CAPTURE AGAINST ERRORS
+// On every ECC collar: a CE at A and a capture, then a UE at B while software reads the six
+// snapshot words. The snapshot reads back whole and unchanged, and the next capture holds the
+// UE with B's address, lane and syndrome and counts of exactly one UE. Then the capture meets a
+// corrected read at offsets from 12 cycles before to 20 cycles after the capture write: after a
+// CE at P, each read counts exactly once, in the snapshot of that capture (with P, overflow
+// and a count of 2) or in the next one (alone), and once a read lands in the next snapshot every
+// later offset does too.
+class amb_test_ecc_capture_race extends amb_ecc_test_base;
+  task automatic read_words(int unsigned c, output logic [31:0] words[6]);
+    for (int unsigned k = 0; k < 6; k++) reg_read(kit.window(c, WIN_ECC_FUNC_REC + k), words[k]);
+  endtask
+
+  task automatic dr13(int unsigned c, int unsigned a, int unsigned b);
+    logic [31:0] seen[6];
+    logic [31:0] want[6];
+    longint unsigned start;
+    longint unsigned stop;
+    int unsigned reads_done = 0;
+    kit.read(c, a);
+    kit.quiesce();
+    kit.capture(c);
+    for (int unsigned s = 0; s < 2; s++) begin
+      want[3*s] = board(c).report.rec_word(s);
+      want[3*s+1] = board(c).report.addr_word(s);
+      want[3*s+2] = board(c).report.count_word(s);
+    end
+    start = env.vif.cycle;
+    fork
+      for (int unsigned k = 0; k < 6; k++) begin
+        reg_read(kit.window(c, WIN_ECC_FUNC_REC + k), seen[k]);
+        reads_done++;
+      end
+      begin
+        wait (reads_done == 2);
+        kit.read(c, b);
+      end
+    join
+    stop = env.vif.cycle;
+    check(board(c).ue_reads != 0 && board(c).last_error_cycle > start &&
+          board(c).last_error_cycle < stop, $sformatf(
+          "collar %0d: the UE read did not return while the snapshot was read", c));
+    for (int unsigned k = 0; k < 6; k++)
+      check(seen[k] == want[k], $sformatf(
+            "collar %0d: snapshot word %0d read 0x%08h while a UE arrived, expected 0x%08h", c, k,
+            seen[k], want[k]));
+    kit.quiesce();
+    kit.capture_check(c, "the UE that arrived while the snapshot was read");
+  endtask
+
+  // One offset: negative offsets read first
+  task automatic race(int unsigned c, int unsigned p, int unsigned a, int offset,
+                      output bit in_first);
+    logic [31:0] first[6];
+    logic [31:0] second[6];
+    amb_ecc_read_t r = board(c).predict(a);
+    amb_ecc_read_t rp = board(c).predict(p);
+    logic [31:0] rec_p = {3'b100, 10'd0, 3'(rp.lane), 7'd0, 9'(rp.syndrome)};
+    logic [31:0] rec_a = {3'b100, 10'd0, 3'(r.lane), 7'd0, 9'(r.syndrome)};
+    bit err;
+    kit.read(c, p);
+    kit.quiesce();
+    fork
+      begin
+        if (offset < 0) repeat (-offset) @(negedge env.vif.clk);
+        env.apb.write(REG_ECC_CAPTURE, 32'(c), err, 4'hF, 0);
+      end
+      begin
+        if (offset > 0) repeat (offset) @(negedge env.vif.clk);
+        env.func[c].push_read(a);
+      end
+    join
+    check(!err, "ECC_CAPTURE answered an error");
+    kit.quiesce();
+    read_words(c, first);
+    reg_write_ok(REG_ECC_CAPTURE, 32'(c));
+    wait_clk(12);
+    read_words(c, second);
+    in_first = first[2] == 32'h0000_0002;
+    if (in_first)
+      check(first[0] == (rec_p | 32'h2000_0000) && first[1] == p && second[0] == 0 &&
+            second[1] == 0 && second[2] == 0, $sformatf(
+            "collar %0d offset %0d: read counted in the first snapshot, but FUNC words %08h %08h %08h then %08h %08h %08h",
+            c, offset, first[0], first[1], first[2], second[0], second[1], second[2]));
+    else
+      check(first[0] == rec_p && first[1] == p && first[2] == 32'h0000_0001 &&
+            second[0] == rec_a && second[1] == a && second[2] == 32'h0000_0001, $sformatf(
+            "collar %0d offset %0d: FUNC words %08h %08h %08h then %08h %08h %08h; one CE at %0d (record %08h) then one at %0d (record %08h) expected in one of the two",
+            c, offset, first[0], first[1], first[2], second[0], second[1], second[2], p, rec_p,
+            a, rec_a));
+    for (int unsigned k = 3; k < 6; k++)
+      check(first[k] == 0 && second[k] == 0, $sformatf(
+            "collar %0d offset %0d: online snapshot word %0d not 0", c, offset, k - 3));
+  endtask
+
+  virtual task run();
+    ecc_setup();
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      int unsigned words[$];
+      int unsigned p;
+      int unsigned q;
+      bit seen_first = 1'b0;
+      bit seen_second = 1'b0;
+      kit.pick_words(c, 4, words);
+      kit.fill(c, words);
+      kit.arm(c, 0, 2'b01, random_pos(c), 0);
+      kit.write(c, words[0], kit.random_data());
+      kit.quiesce();
+      two_pos(c, p, q);
+      kit.arm(c, board(c).lanes - 1, 2'b11, p, q);
+      kit.write(c, words[1], kit.random_data());
+      kit.quiesce();
+      kit.arm(c, 0, 2'b01, random_pos(c), 0);
+      kit.write(c, words[2], kit.random_data());
+      kit.quiesce();
+      kit.capture(c);
+      dr13(c, words[0], words[1]);
+
+      // The capture cycle: the scoreboard still checks every read, the test checks the records
+      board(c).auto_report = 1'b0;
+      for (int offset = -12; offset <= 20; offset++) begin
+        bit in_first;
+        race(c, words[2], words[0], offset, in_first);
+        if (in_first) begin
+          seen_first = 1'b1;
+          check(!seen_second, $sformatf(
+                "collar %0d offset %0d: read in the earlier snapshot after a smaller offset put it in the later one",
+                c, offset));
+        end else begin
+          seen_second = 1'b1;
+        end
+      end
+      check(seen_first && seen_second, $sformatf(
+            "collar %0d: the offsets did not span the capture (earlier snapshot %0b, later %0b)",
+            c, seen_first, seen_second));
+      board(c).auto_report = 1'b1;
+      board(c).report.capture();
+      board(c).report.capture();
+      kit.expect_state(c, "after the capture races");
+    end
+    kit.expect_ints("capture races");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
@@ -991,6 +1136,10 @@ function automatic amb_test_base amb_ecc_test_create(string name);
     end
     "ecc_record_rules": begin
       amb_test_ecc_record_rules test = new();
+      return test;
+    end
+    "ecc_capture_race": begin
+      amb_test_ecc_capture_race test = new();
       return test;
     end
     default: return null;

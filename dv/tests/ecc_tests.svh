@@ -1123,6 +1123,191 @@ class amb_test_ecc_capture_race extends amb_ecc_test_base;
   endtask
 endclass
 
+// DR-14: A PERSISTENT UE UNDER ONLINE TEST
+// The small ECC collars are set to zero codewords, and word X of each gets a double injection,
+// so every online pass finds it. After the first pass of every collar INT_ONLINE_ERR is cleared
+// and stays clear for two more passes, while INT_ECC_UE, ECC_VALID and the functional record
+// stay empty. A functional UE at Y, half a pass away from the engine, then raises ECC_UE and
+// fills the functional record with Y. After ONLINE_STOP the capture holds Y in the functional
+// snapshot and X in the online one, with the online UE count equal to the engine's first reads
+// of X in the macro log. A second ONLINE_START raises INT_ONLINE_ERR once more, leaves the
+// earlier snapshot readable, and counts again from 0.
+class amb_test_ecc_online_persistent extends amb_ecc_test_base;
+  int unsigned list[$];
+  int unsigned x_word[int unsigned];
+
+  // Engine first reads of X since the log was started: two reads per word test
+  function int unsigned engine_reads(int unsigned c);
+    int unsigned reads;
+    int unsigned writes;
+    longint first;
+    logged(c, phys(c, x_word[c]), reads, writes, first);
+    return reads / 2;
+  endfunction
+
+  task automatic wait_found(longint unsigned max_cycles);
+    longint unsigned start = env.vif.cycle;
+    forever begin
+      bit all = 1'b1;
+      foreach (list[k]) if (engine_reads(list[k]) == 0) all = 1'b0;
+      if (all) break;
+      if (env.vif.cycle - start > max_cycles) begin
+        error("the online test did not reach word X of every collar");
+        break;
+      end
+      wait_clk(200);
+    end
+    wait_clk(40);
+  endtask
+
+  // Online snapshot of X against the model, with the count from the macro log
+  function void expect_online_model(int unsigned c);
+    amb_ecc_report r = board(c).report;
+    amb_ecc_read_t x = board(c).predict(x_word[c]);
+    int unsigned n = engine_reads(c);
+    r.clear_live(amb_ecc_report::ONLINE);
+    for (int unsigned k = 0; k < n; k++) void'(r.error_read(1'b1, 1'b1, x_word[c], x.lane, x.syndrome));
+    info($sformatf("collar %0d: the engine read word %0d %0d times", c, x_word[c], n));
+  endfunction
+
+  virtual task run();
+    logic [63:0] which;
+    logic [31:0] value;
+    ecc_setup();
+    ecc_collars_upto(1024, list);
+    which = mask_of(list);
+    zero_fill(list);
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      int unsigned p;
+      int unsigned q;
+      x_word[c] = $urandom_range(int'(cfg.shape[c].words) - 1, 16);
+      two_pos(c, p, q);
+      kit.arm(c, $urandom_range(board(c).lanes - 1), 2'b11, p, q);
+      kit.write(c, x_word[c], kit.random_data());
+    end
+    kit.quiesce();
+    foreach (list[k]) kit.capture(list[k]);
+    reg_write_ok(REG_INT_STATUS, 32'hFF);
+    kit.clear_ints();
+
+    // First start
+    online_config(0, 0, which);
+    foreach (list[k]) log_on(list[k], 1'b1);
+    online_start();
+    wait_found(400000);
+    expect_int(INT_ONLINE_ERR, 1'b1, "first online ECC error");
+    reg_read(REG_ONLINE_STATUS, value);
+    begin
+      longint earliest = -1;
+      bit first_ok = 1'b0;
+      foreach (list[k]) begin
+        int unsigned reads;
+        int unsigned writes;
+        longint first;
+        logged(list[k], phys(list[k], x_word[list[k]]), reads, writes, first);
+        if (earliest < 0 || first < earliest) earliest = first;
+      end
+      foreach (list[k]) begin
+        int unsigned reads;
+        int unsigned writes;
+        longint first;
+        logged(list[k], phys(list[k], x_word[list[k]]), reads, writes, first);
+        // Collars whose first read of X came within a few cycles of each other may report in
+        // either order, because their read latencies differ
+        if (first <= earliest + 4 && value[7:2] == list[k]) first_ok = 1'b1;
+      end
+      check(value[1] && first_ok, $sformatf(
+            "ONLINE_STATUS 0x%08h: error and the collar whose word X the engine read first expected",
+            value));
+    end
+    foreach (list[k]) begin
+      logic [31:0] state;
+      reg_read(window(list[k], 40), state);
+      check(state[2], $sformatf("collar %0d: ONLINE_STATE 0x%08h without the online ECC error bit",
+                                list[k], state));
+      reg_expect(window(list[k], 41), 32'h0, 32'h8000_0000, VIA_APB,
+                 $sformatf("collar %0d ONLINE_ERROR (no compare error)", list[k]));
+    end
+    reg_write_ok(REG_INT_STATUS, 32'h1 << INT_ONLINE_ERR);
+    begin
+      int unsigned most = 0;
+      foreach (list[k]) begin
+        int unsigned now;
+        bit err;
+        passes_of(list[k], now, err);
+        if (now > most) most = now;
+      end
+      wait_passes(which, most + 2, 800000);
+    end
+    expect_int(INT_ONLINE_ERR, 1'b0, "two more passes over the same UE word");
+    kit.expect_ints("online passes over UE words");
+    kit.expect_valid("online passes over UE words");
+    foreach (list[k]) begin
+      expect_online_model(list[k]);
+      kit.expect_state(list[k], "online passes over a UE word");
+    end
+
+    // A functional UE half a pass away from the engine, then Y written clean again
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      int unsigned words = cfg.shape[c].words;
+      int position = last_logged_word(c);
+      int unsigned y = (position < 0 ? 0 : position + words / 2) % words;
+      int unsigned p;
+      int unsigned q;
+      int unsigned from = main_array(c).access_log.size();
+      if (y == x_word[c]) y = (y + 1) % words;
+      two_pos(c, p, q);
+      inject_and_read(c, y, 0, 2'b11, p, q);
+      kit.write(c, y, kit.random_data());
+      kit.quiesce();
+      begin
+        int unsigned reads;
+        int unsigned writes;
+        longint first;
+        logged(c, phys(c, y), reads, writes, first, from);
+        check(reads == 1 && writes == 2, $sformatf(
+              "collar %0d: the engine reached word %0d while it held the UE (%0d reads, %0d writes)",
+              c, y, reads, writes));
+      end
+    end
+    kit.expect_ints("functional UE during the online test");
+    kit.expect_valid("functional UE during the online test");
+    online_stop();
+    foreach (list[k]) begin
+      expect_online_model(list[k]);
+      kit.capture_check(list[k], "first online start");
+    end
+
+    // Second start: one more ONLINE_ERR, the snapshot kept, the online counts from 0
+    foreach (list[k]) log_on(list[k], 1'b1);
+    online_start();
+    foreach (list[k]) kit.expect_snapshot(list[k], "after the second ONLINE_START");
+    wait_found(400000);
+    expect_int(INT_ONLINE_ERR, 1'b1, "second ONLINE_START");
+    reg_write_ok(REG_INT_STATUS, 32'h1 << INT_ONLINE_ERR);
+    begin
+      int unsigned most = 0;
+      foreach (list[k]) begin
+        int unsigned now;
+        bit err;
+        passes_of(list[k], now, err);
+        if (now > most) most = now;
+      end
+      wait_passes(which, most + 2, 800000);
+    end
+    expect_int(INT_ONLINE_ERR, 1'b0, "passes after the second start");
+    online_stop();
+    foreach (list[k]) begin
+      expect_online_model(list[k]);
+      kit.capture_check(list[k], "second online start");
+      log_on(list[k], 1'b0);
+    end
+    kit.expect_ints("end");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
@@ -1140,6 +1325,10 @@ function automatic amb_test_base amb_ecc_test_create(string name);
     end
     "ecc_capture_race": begin
       amb_test_ecc_capture_race test = new();
+      return test;
+    end
+    "ecc_online_persistent": begin
+      amb_test_ecc_online_persistent test = new();
       return test;
     end
     default: return null;

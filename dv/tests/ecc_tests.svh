@@ -1308,6 +1308,89 @@ class amb_test_ecc_online_persistent extends amb_ecc_test_base;
   endtask
 endclass
 
+// DR-15: CORE RESET IN A HOLD WINDOW
+// On the smallest ECC collar, words 0 to 15 hold random data and the online test runs alone on
+// it. The core reset falls in the cycle after the engine's inverse write to a random word W of
+// them, so W is left inverted in every stored bit. After the reset a functional read of W
+// returns the inverted data bits flagged uncorrectable in every lane, and not corrected, and the
+// record, count and ECC_UE follow; the other words read back clean.
+class amb_test_ecc_reset_hold extends amb_ecc_test_base;
+  virtual task run();
+    int unsigned list[$];
+    int unsigned c;
+    int unsigned w;
+    int unsigned words[$];
+    amb_word_t orig_word;
+    amb_word_t after;
+    amb_word_t data_bits;
+    bit caught = 1'b0;
+    longint unsigned start;
+    ecc_setup();
+    ecc_collars_upto(65536, list);
+    c = list[0];
+    foreach (list[k]) if (cfg.shape[list[k]].words < cfg.shape[c].words) c = list[k];
+    list = '{c};
+    zero_fill(list);
+    for (int unsigned a = 0; a < 16; a++) words.push_back(a);
+    kit.fill(c, words);
+    w = $urandom_range(15, 2);
+    orig_word = board(c).image[w];
+    data_bits = (amb_word_t'(1) << cfg.shape[c].data_bits) - 1;
+    online_config(0, 0, mask_of(list));
+    log_on(c, 1'b1);
+    command(CMD_ONLINE_START);
+    check(!last_err, "ONLINE_START rejected");
+
+    // Watch the macro log for the first write to W, which is the inverse write
+    start = env.vif.cycle;
+    while (!caught && env.vif.cycle - start < 20000) begin
+      amb_fault_array main = main_array(c);
+      @(negedge env.vif.clk);
+      #1;
+      foreach (main.access_log[i])
+        if (main.access_log[i].write && main.access_log[i].word == phys(c, w)) caught = 1'b1;
+      if (caught) env.vif.rst_n = 1'b0;
+    end
+    check(caught, $sformatf("collar %0d: no online write to word %0d", c, w));
+    wait_clk(5);
+    env.release_core();
+    wait_clk(40);
+    log_on(c, 1'b0);
+    env.forget_all();
+
+    after = main_array(c).cells[phys(c, w)] & data_bits;
+    check(after == (~orig_word & data_bits), $sformatf(
+          "collar %0d: word %0d holds 0x%0h after the reset, the inverse of 0x%0h expected", c, w,
+          after, orig_word));
+    board(c).set_word(w, ~orig_word & data_bits);
+    reg_write_ok(REG_INT_ENABLE, (32'h1 << INT_ECC_UE) | (32'h1 << INT_ECC_CE));
+    kit.clear_ints();
+    kit.expect_state(c, "after the core reset");
+    kit.capture_check(c, "after the core reset");
+    kit.read(c, w);
+    kit.quiesce();
+    begin
+      amb_ecc_read_t r = board(c).last_return.r;
+      check(board(c).last_return.addr == w && r.uncorrectable && !r.corrected, $sformatf(
+            "collar %0d: the model does not find the inverted word uncorrectable", c));
+      for (int unsigned l = 0; l < board(c).lanes; l++) begin
+        amb_word_t data;
+        int unsigned syn;
+        amb_ecc_class_e kind = amb_ecc_code::decode_lane(
+            cfg.shape[c].ecc, amb_ecc_code::lane_of(cfg.shape[c], ~orig_word & data_bits, l), data, syn);
+        check(kind == ECC_UE, $sformatf("model: inverted lane %0d of word %0d decodes %s", l, w,
+                                        kind.name()));
+      end
+    end
+    kit.expect_ints("read of the inverted word");
+    kit.expect_valid("read of the inverted word");
+    kit.capture_check(c, "read of the inverted word");
+    foreach (words[k]) if (words[k] != w) kit.read(c, words[k]);
+    kit.quiesce();
+    kit.capture_check(c, "the other words");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
@@ -1329,6 +1412,10 @@ function automatic amb_test_base amb_ecc_test_create(string name);
     end
     "ecc_online_persistent": begin
       amb_test_ecc_online_persistent test = new();
+      return test;
+    end
+    "ecc_reset_hold": begin
+      amb_test_ecc_reset_hold test = new();
       return test;
     end
     default: return null;

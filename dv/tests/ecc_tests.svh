@@ -1391,6 +1391,125 @@ class amb_test_ecc_reset_hold extends amb_ecc_test_base;
   endtask
 endclass
 
+// DR-16: MISREAD ON THE FIRST ONLINE READ
+// The small ECC collars hold zero codewords with random data at a word V. A one-read transient
+// on a random stored bit of V makes the engine's first read of V misread one bit: after a pass
+// the macro still holds V's codeword, a functional read is clean, and the online snapshot holds
+// one CE at V with that bit's syndrome, with no compare error. A two-bit transient in one lane
+// of another word U then shows the stated write-back: U then holds the misread codeword, which
+// the online record and a functional read find uncorrectable.
+class amb_test_ecc_online_misread extends amb_ecc_test_base;
+  int unsigned list[$];
+
+  task automatic session(string what);
+    logic [63:0] which = mask_of(list);
+    online_config(0, 0, which);
+    online_start();
+    foreach (list[k]) board(list[k]).report.online_start();
+    wait_passes(which, 2, 800000);
+    online_stop();
+  endtask
+
+  virtual task run();
+    int unsigned v[int unsigned];
+    int unsigned u[int unsigned];
+    amb_fault_transient faults[int unsigned][$];
+    amb_ecc_read_t misread[int unsigned];
+    ecc_setup();
+    ecc_collars_upto(1024, list);
+    zero_fill(list);
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      int unsigned words[$];
+      kit.pick_words(c, 2, words);
+      v[c] = words[0];
+      u[c] = words[1];
+      kit.fill(c, words);
+      kit.capture(c);
+    end
+
+    // One bit misread once
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      int unsigned b = $urandom_range(cfg.shape[c].data_bits - 1);
+      amb_fault_transient fault;
+      amb_ecc_read_t r;
+      amb_word_t stored = board(c).image[v[c]];
+      stored[b] = !stored[b];
+      r = amb_ecc_code::decode(cfg.shape[c], stored);
+      fault = new(phys(c, v[c]), b, 1);
+      main_array(c).inject(fault);
+      faults[c].push_back(fault);
+      misread[c] = r;
+      info($sformatf("collar %0d: word %0d misreads stored bit %0d once", c, v[c], b));
+    end
+    session("one-bit misread");
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      amb_word_t data_bits = (amb_word_t'(1) << cfg.shape[c].data_bits) - 1;
+      void'(board(c).report.error_read(1'b1, 1'b0, v[c], misread[c].lane, misread[c].syndrome));
+      check(faults[c][0].used(main_array(c)) == 1, $sformatf(
+            "collar %0d: the transient was not read", c));
+      check((main_array(c).cells[phys(c, v[c])] & data_bits) == board(c).image[v[c]], $sformatf(
+            "collar %0d: word %0d holds 0x%0h after the online test, its codeword 0x%0h", c, v[c],
+            main_array(c).cells[phys(c, v[c])] & data_bits, board(c).image[v[c]]));
+      reg_expect(window(c, 41), 32'h0, 32'h8000_0000, VIA_APB,
+                 $sformatf("collar %0d ONLINE_ERROR after a misread", c));
+      reg_expect(window(c, 40), 32'h4, 32'h4, VIA_APB,
+                 $sformatf("collar %0d ONLINE_STATE online ECC error", c));
+      kit.read(c, v[c]);
+    end
+    kit.quiesce();
+    foreach (list[k]) kit.capture_check(list[k], "one-bit misread on the first online read");
+    expect_int(INT_ONLINE_ERR, 1'b1, "online CE");
+    reg_write_ok(REG_INT_STATUS, 32'h1 << INT_ONLINE_ERR);
+
+    // Two bits of one lane misread once: written back, as stated
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      int unsigned w = kit.lane_w(c);
+      int unsigned l = $urandom_range(board(c).lanes - 1);
+      int unsigned p;
+      int unsigned q;
+      amb_fault_transient fault;
+      amb_ecc_read_t r;
+      amb_word_t stored = board(c).image[u[c]];
+      two_pos(c, p, q);
+      stored[l*w+p] = !stored[l*w+p];
+      stored[l*w+q] = !stored[l*w+q];
+      r = amb_ecc_code::decode(cfg.shape[c], stored);
+      fault = new(phys(c, u[c]), l * w + p, 1);
+      main_array(c).inject(fault);
+      fault = new(phys(c, u[c]), l * w + q, 1);
+      main_array(c).inject(fault);
+      board(c).set_word(u[c], stored);
+      misread[c] = r;
+      log_on(c, 1'b1);
+    end
+    session("two-bit misread");
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      amb_word_t data_bits = (amb_word_t'(1) << cfg.shape[c].data_bits) - 1;
+      int unsigned reads;
+      int unsigned writes;
+      longint first;
+      // Every later pass finds the written-back word again
+      logged(c, phys(c, u[c]), reads, writes, first);
+      check(reads >= 2, $sformatf("collar %0d: the engine did not read word %0d", c, u[c]));
+      for (int unsigned n = 0; n < reads / 2; n++)
+        void'(board(c).report.error_read(1'b1, 1'b1, u[c], misread[c].lane, misread[c].syndrome));
+      log_on(c, 1'b0);
+      check((main_array(c).cells[phys(c, u[c])] & data_bits) == board(c).image[u[c]], $sformatf(
+            "collar %0d: word %0d holds 0x%0h, the misread codeword 0x%0h written back expected",
+            c, u[c], main_array(c).cells[phys(c, u[c])] & data_bits, board(c).image[u[c]]));
+      kit.read(c, u[c]);
+    end
+    kit.quiesce();
+    foreach (list[k]) kit.capture_check(list[k], "two-bit misread on the first online read");
+    kit.expect_ints("misreads");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
@@ -1416,6 +1535,10 @@ function automatic amb_test_base amb_ecc_test_create(string name);
     end
     "ecc_reset_hold": begin
       amb_test_ecc_reset_hold test = new();
+      return test;
+    end
+    "ecc_online_misread": begin
+      amb_test_ecc_online_misread test = new();
       return test;
     end
     default: return null;

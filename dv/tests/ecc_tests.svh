@@ -1510,6 +1510,142 @@ class amb_test_ecc_online_misread extends amb_ecc_test_base;
   endtask
 endclass
 
+// BIST OF CHECK BITS
+// On the two smallest ECC collars with spare columns: a stuck cell in a check bit is found by
+// March C- in raw and in repaired mode, every record matching the model and naming only that
+// check-bit IO. A stuck check-bit IO then makes functional reads corrected where it differs
+// from the stored bit; a raw run allocates a spare column to it, and after REPAIR_APPLY random
+// functional traffic reads back clean, with an empty snapshot and no ECC interrupt.
+class amb_test_ecc_bist_checkbit extends amb_march_test_base;
+  amb_ecc_kit kit;
+  int unsigned list[$];
+  int unsigned io[int unsigned];
+
+  function logic [MAX_GROUPS-1:0] list_groups();
+    logic [MAX_GROUPS-1:0] groups = '0;
+    foreach (list[k]) groups[cfg.shape[list[k]].group] = 1'b1;
+    return groups;
+  endfunction
+
+  task automatic raw_and_repaired();
+    amb_march_prog prog = amb_march_prog::march_cm();
+    amb_mode_e modes[2] = '{MODE_RAW, MODE_REPAIRED};
+    foreach (modes[m]) begin
+      bit pass;
+      set_groups(list_groups(), PROG_MARCH_CM, modes[m]);
+      run_collect(budget_cycles(prog, modes[m], list_groups()), pass);
+      check(!pass, $sformatf("%s run over a stuck check-bit cell passed", modes[m].name()));
+      for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+        if (!list_groups()[cfg.shape[c].group]) continue;
+        void'(compare_collar(c, prog, modes[m]));
+      end
+      foreach (list[k]) begin
+        int unsigned c = list[k];
+        check(seen[c].size() != 0, $sformatf("collar %0d: no %s record of the check-bit cell", c,
+                                             modes[m].name()));
+        foreach (seen[c][j])
+          check(seen[c][j].fail_bits == (amb_word_t'(1) << io[c]), $sformatf(
+                "collar %0d: %s record names IOs 0x%0h, check-bit IO %0d expected", c,
+                modes[m].name(), seen[c][j].fail_bits, io[c]));
+      end
+    end
+  endtask
+
+  virtual task run();
+    bit pass;
+    logic [31:0] value;
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (shape_has_ecc(cfg.shape[c]) && cfg.shape[c].spare_cols != 0) list.push_back(c);
+    list.sort() with (cfg.shape[item].words);
+    while (list.size() > 2) void'(list.pop_back());
+    check(list.size() != 0, "no ECC collar with spare columns");
+    kit = new(this);
+    kit.start();
+    reg_write_ok(REG_INT_ENABLE, (32'h1 << INT_ECC_UE) | (32'h1 << INT_ECC_CE));
+
+    // A stuck cell in a check bit
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      amb_fault_array array = main_array(c);
+      amb_fault_stuck fault;
+      int unsigned l = $urandom_range(kit.boards[c].lanes - 1);
+      io[c] = l * kit.lane_w(c) + kit.data_w(c) + $urandom_range(kit.lane_w(c) - kit.data_w(c) - 1);
+      fault = new($urandom_range(array.words - 1), io[c], random_bit());
+      array.inject(fault);
+      info($sformatf("collar %0d: %s, a check bit of lane %0d", c, fault.describe(), l));
+    end
+    raw_and_repaired();
+
+    // A stuck check-bit IO, seen by functional reads
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      int unsigned words[$];
+      amb_fault_io_stuck fault;
+      bit value_bit = random_bit();
+      main_array(c).clear_faults();
+      fault = new(io[c], value_bit);
+      main_array(c).inject(fault);
+      kit.pick_words(c, 8, words);
+      kit.fill(c, words);
+      foreach (words[j]) begin
+        kit.boards[c].add_stuck(words[j], io[c], value_bit);
+        kit.read(c, words[j]);
+      end
+    end
+    kit.quiesce();
+    foreach (list[k]) begin
+      kit.capture_check(list[k], "stuck check-bit IO before the repair");
+      kit.boards[list[k]].clear_faults();
+    end
+    kit.expect_ints("stuck check-bit IO before the repair");
+
+    // Raw run, a spare column for the IO, applied
+    set_groups(list_groups(), PROG_MARCH_CM, MODE_RAW);
+    run_and_wait(budget_cycles(amb_march_prog::march_cm(), MODE_RAW, list_groups()), pass);
+    check(!pass, "raw run over a stuck check-bit IO passed");
+    wait_clk(1100);
+    command(CMD_FIFO_CLEAR);
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      bit named = 1'b0;
+      reg_read(REG_COLLAR_WINDOW + 16'(256 * c + 4 * 5), value);
+      check(value[0] && value[1] && value[10:8] != 0, $sformatf(
+            "collar %0d: REPAIR_RESULT 0x%08h, a repairable result with a column entry expected",
+            c, value));
+      for (int j = 0; j < int'(cfg.shape[c].spare_cols); j++) begin
+        reg_read(REG_COLLAR_WINDOW + 16'(256 * c + 4 * (12 + j)), value);
+        if (value[31] && value[7:0] == io[c]) named = 1'b1;
+      end
+      check(named, $sformatf("collar %0d: no column entry for check-bit IO %0d", c, io[c]));
+    end
+    command(CMD_REPAIR_APPLY);
+    check(!last_err, "REPAIR_APPLY rejected");
+    wait_clk(200);
+    reg_read(REG_STATUS, value);
+    check(!value[ST_FUSE_BUSY], "REPAIR_APPLY still busy after 200 cycles");
+
+    // Clean traffic through the spare column
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      int unsigned words[$];
+      kit.pick_words(c, 32, words);
+      foreach (words[j]) kit.write(c, words[j], kit.random_data());
+      for (int op = 0; op < 200; op++) begin
+        int unsigned a = words[$urandom_range(31)];
+        if ($urandom_range(1)) kit.read(c, a);
+        else kit.write(c, a, kit.random_data(), $urandom_range(kit.boards[c].all_lanes(), 1));
+      end
+    end
+    kit.quiesce();
+    foreach (list[k]) begin
+      kit.capture_check(list[k], "traffic after the spare column was applied");
+      check(kit.boards[list[k]].checked > 100, $sformatf("collar %0d: only %0d reads checked",
+                                                        list[k], kit.boards[list[k]].checked));
+    end
+    kit.expect_ints("traffic after the repair");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
@@ -1539,6 +1675,10 @@ function automatic amb_test_base amb_ecc_test_create(string name);
     end
     "ecc_online_misread": begin
       amb_test_ecc_online_misread test = new();
+      return test;
+    end
+    "ecc_bist_checkbit": begin
+      amb_test_ecc_bist_checkbit test = new();
       return test;
     end
     default: return null;

@@ -1646,6 +1646,147 @@ class amb_test_ecc_bist_checkbit extends amb_march_test_base;
   endtask
 endclass
 
+// ECC REGISTERS
+// ECC_CAPTURE and ECC_INJECT answer pslverr, set ERR_ILLEGAL_WRITE and change nothing for partial
+// strobes, a collar at or above the build's count, a collar without ECC, a lane at or above the
+// collar's lane count and a valid position at or above d + k; an invalid position out of range
+// is accepted. ECC_CE_THRESHOLD takes partial strobes, the write-only registers read 0 and the
+// read-only ones refuse writes. ECC_VALID shows each collar's live record, SHAPE1 its ECC field,
+// and collars without ECC read 0 in the ECC window words. The TAP reaches capture and threshold.
+class amb_test_ecc_regs extends amb_ecc_test_base;
+  task automatic expect_refused(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
+                                string what);
+    logic [31:0] value;
+    reg_write_ok(REG_ERR_STATUS, 32'hF);
+    reg_write(addr, data, VIA_APB, strb);
+    check(last_err, $sformatf("%s: write of 0x%08h with strobes %04b not refused", what, data,
+                              strb));
+    reg_read(REG_ERR_STATUS, value);
+    check(value[3:0] == (4'h1 << ERR_ILLEGAL_WRITE), $sformatf(
+          "%s: ERR_STATUS 0x%0h, ILLEGAL_WRITE alone expected", what, value));
+  endtask
+
+  virtual task run();
+    int unsigned c0;
+    int unsigned plain = cfg.num_collars;
+    int unsigned words[$];
+    logic [31:0] value;
+    int unsigned w;
+    int unsigned outside[$] = '{cfg.num_collars, cfg.num_collars + 1, 63};
+    ecc_setup();
+    c0 = kit.collars[0];
+    w = kit.lane_w(c0);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (!shape_has_ecc(cfg.shape[c]) && plain == cfg.num_collars) plain = c;
+
+    // SHAPE1 ECC field and the window of collars without ECC
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      reg_expect(REG_SHAPE1 + 16'(8 * c), 32'(cfg.shape[c].ecc) << 22, 32'h01C0_0000, VIA_APB,
+                 $sformatf("collar %0d SHAPE1 ECC field", c));
+      if (!shape_has_ecc(cfg.shape[c]))
+        for (int unsigned r = WIN_ECC_STATE; r <= WIN_ECC_ONLINE_COUNT; r++)
+          reg_expect(window(c, r), 32'h0, '1, VIA_APB,
+                     $sformatf("collar %0d without ECC, window word %0d", c, r));
+    end
+    foreach (kit.collars[k]) kit.expect_state(kit.collars[k], "after reset");
+
+    // An armed injection and a live CE record, which the refused writes must leave alone
+    kit.pick_words(c0, 4, words);
+    kit.fill(c0, words);
+    inject_and_read(c0, words[0], 0, 2'b01, random_pos(c0), 0);
+    kit.arm(c0, board(c0).lanes - 1, 2'b01, random_pos(c0), 0);
+    kit.expect_state(c0, "armed with a live CE");
+    kit.expect_valid("one live CE");
+
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      for (int unsigned strb = 0; strb < 15; strb++) begin
+        expect_refused(REG_ECC_CAPTURE, 32'(c), 4'(strb), $sformatf("ECC_CAPTURE strobes %0d", strb));
+        expect_refused(REG_ECC_INJECT, kit.inject_word(c, 0, 2'b01, 0, 0), 4'(strb),
+                       $sformatf("ECC_INJECT strobes %0d", strb));
+      end
+      expect_refused(REG_ECC_INJECT, kit.inject_word(c, board(c).lanes, 2'b01, 0, 0), 4'hF,
+                     "ECC_INJECT lane past the last");
+      expect_refused(REG_ECC_INJECT, kit.inject_word(c, 7, 2'b11, 0, 0), 4'hF,
+                     "ECC_INJECT lane 7");
+      expect_refused(REG_ECC_INJECT, kit.inject_word(c, 0, 2'b01, kit.lane_w(c), 0), 4'hF,
+                     "ECC_INJECT position 0 at d + k");
+      expect_refused(REG_ECC_INJECT, kit.inject_word(c, 0, 2'b10, 0, kit.lane_w(c)), 4'hF,
+                     "ECC_INJECT position 1 at d + k");
+      expect_refused(REG_ECC_INJECT, kit.inject_word(c, 0, 2'b11, 0, 255), 4'hF,
+                     "ECC_INJECT position 1 at 255");
+    end
+    foreach (kit.collars[k]) if (kit.collars[k] != c0) kit.expect_state(kit.collars[k], "after refused writes");
+    foreach (outside[k]) begin
+      int unsigned c = outside[k];
+      expect_refused(REG_ECC_CAPTURE, 32'(c), 4'hF, $sformatf("ECC_CAPTURE collar %0d", c));
+      expect_refused(REG_ECC_INJECT, kit.inject_word(c, 0, 2'b01, 0, 0), 4'hF,
+                     $sformatf("ECC_INJECT collar %0d", c));
+    end
+    if (plain < cfg.num_collars) begin
+      expect_refused(REG_ECC_CAPTURE, 32'(plain), 4'hF, $sformatf("ECC_CAPTURE collar %0d without ECC", plain));
+      expect_refused(REG_ECC_INJECT, kit.inject_word(plain, 0, 2'b01, 0, 0), 4'hF,
+                     $sformatf("ECC_INJECT collar %0d without ECC", plain));
+    end else begin
+      info("every collar of the build has ECC, so no write names a collar without it");
+    end
+    expect_refused(REG_ECC_VALID_LO, 32'hFFFF_FFFF, 4'hF, "ECC_VALID_LO");
+    expect_refused(REG_ECC_VALID_HI, 32'hFFFF_FFFF, 4'hF, "ECC_VALID_HI");
+    kit.expect_state(c0, "after the refused writes");
+    kit.expect_valid("after the refused writes");
+    kit.expect_snapshot(c0, "after the refused captures");
+
+    // The armed injection is still the one taken; positions of an invalid slot are not checked
+    kit.write(c0, words[1], kit.random_data());
+    kit.read(c0, words[1]);
+    kit.quiesce();
+    kit.capture_check(c0, "the injection armed before the refused writes");
+    kit.arm(c0, 0, 2'b01, w - 1, 255);
+    kit.write(c0, words[2], kit.random_data());
+    kit.read(c0, words[2]);
+    kit.quiesce();
+    kit.capture_check(c0, "the last position, with an invalid position 1 out of range");
+
+    // Write-only registers read 0
+    reg_expect(REG_ECC_CAPTURE, 32'h0, '1, VIA_APB, "ECC_CAPTURE read");
+    reg_expect(REG_ECC_INJECT, 32'h0, '1, VIA_APB, "ECC_INJECT read");
+
+    // Threshold: 16 bits, partial strobes write only their bytes
+    reg_write_ok(REG_ECC_CE_THRESHOLD, 32'h1234_ABCD);
+    reg_expect(REG_ECC_CE_THRESHOLD, 32'h0000_ABCD, '1, VIA_APB, "ECC_CE_THRESHOLD");
+    reg_write(REG_ECC_CE_THRESHOLD, 32'h0000_5500, VIA_APB, 4'b0010);
+    check(!last_err, "ECC_CE_THRESHOLD byte 1 write answered an error");
+    reg_expect(REG_ECC_CE_THRESHOLD, 32'h0000_55CD, '1, VIA_APB, "ECC_CE_THRESHOLD after byte 1");
+    reg_write(REG_ECC_CE_THRESHOLD, 32'h0000_0002, VIA_APB, 4'b0001);
+    reg_expect(REG_ECC_CE_THRESHOLD, 32'h0000_5502, '1, VIA_APB, "ECC_CE_THRESHOLD after byte 0");
+    reg_write_ok(REG_ECC_CE_THRESHOLD, 32'h2, VIA_TAP);
+    reg_expect(REG_ECC_CE_THRESHOLD, 32'h2, '1, VIA_TAP, "ECC_CE_THRESHOLD through the TAP");
+    wait_clk(12);
+    kit.set_threshold_model(2);
+    kit.clear_ints();
+    reg_expect(REG_INT_ENABLE, (32'h1 << INT_ECC_UE) | (32'h1 << INT_ECC_CE), '1, VIA_APB,
+               "INT_ENABLE with the ECC bits");
+
+    // ECC_VALID bit by bit; capture through the TAP
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      int unsigned more[$];
+      kit.pick_words(c, 2, more);
+      kit.fill(c, more);
+      inject_and_read(c, more[0], 0, 2'b01, random_pos(c), 0);
+      kit.expect_valid($sformatf("CE on collar %0d", c));
+    end
+    foreach (kit.collars[k]) begin
+      kit.capture(kit.collars[k], VIA_TAP);
+      kit.expect_valid($sformatf("after the capture of collar %0d through the TAP",
+                                 kit.collars[k]));
+      kit.expect_snapshot(kit.collars[k], "captured through the TAP", VIA_TAP);
+    end
+    kit.expect_ints("ECC register test");
+    reg_write_ok(REG_ECC_CE_THRESHOLD, 32'h0);
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
@@ -1679,6 +1820,10 @@ function automatic amb_test_base amb_ecc_test_create(string name);
     end
     "ecc_bist_checkbit": begin
       amb_test_ecc_bist_checkbit test = new();
+      return test;
+    end
+    "ecc_regs": begin
+      amb_test_ecc_regs test = new();
       return test;
     end
     default: return null;

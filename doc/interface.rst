@@ -15,9 +15,11 @@ disagree, the RTL is changed.
 Conventions used throughout:
 
 * A cycle is one period of ``clk`` unless TCK is named. A pulse is high for exactly one cycle.
-* ``W`` is a collar's data width, ``C`` its spare column count, ``R`` its spare row count, ``mux``
-  its column mux factor and ``depth`` its word count. The macro is ``W + C`` bits wide and the spare
-  IOs are its top ``C`` bits.
+* ``W`` is a collar's data width as stored in the macro, ``C`` its spare column count, ``R`` its
+  spare row count, ``mux`` its column mux factor and ``depth`` its word count. The macro is ``W + C``
+  bits wide and the spare IOs are its top ``C`` bits.
+* ``F`` is the data width at a collar's functional port. It equals ``W`` except on a collar with
+  ECC, where the check bits are stored but not seen (see `ECC-protected collars`_).
 * ``N`` is the number of words a test visits: ``depth`` in repaired mode and
   ``depth + R x mux`` in raw mode.
 * Bits of a port or field above a collar's own width are ignored on input and driven to 0 on
@@ -87,27 +89,29 @@ Port              Dir    Type               Description
 
 Fields of the default structs:
 
-================  ==================  ======  =============================================
-Struct            Field               Width   Meaning
-================  ==================  ======  =============================================
-``func_req_t``    ``rd_valid``        1       Read request.
-``func_req_t``    ``rd_addr``         16      Read word address.
-``func_req_t``    ``wr_valid``        1       Write request.
-``func_req_t``    ``wr_addr``         16      Write word address.
-``func_req_t``    ``wr_data``         144     Write data.
-``func_req_t``    ``wr_be``           18      Byte enables, bit k covers data bits 8k+7:8k.
-``func_rsp_t``    ``rd_ready``        1       Read accepted when ``rd_valid`` is also high.
-``func_rsp_t``    ``wr_ready``        1       Write accepted when ``wr_valid`` is also high.
-``func_rsp_t``    ``rd_valid``        1       ``rd_data`` carries read data this cycle.
-``func_rsp_t``    ``rd_data``         144     Read data.
-``mem_req_t``     ``rd_en``           1       Read.
-``mem_req_t``     ``rd_addr``         16      Physical read word address.
-``mem_req_t``     ``wr_en``           1       Write.
-``mem_req_t``     ``wr_addr``         16      Physical write word address.
-``mem_req_t``     ``wr_data``         148     Write data, ``W + C`` bits used.
-``mem_req_t``     ``wr_mask``         148     Per-bit write enable.
-``mem_rsp_t``     ``rd_data``         148     Read data, ``read_lat`` cycles after the read.
-================  ==================  ======  =============================================
+================  ======================  ======  ===============================================
+Struct            Field                   Width   Meaning
+================  ======================  ======  ===============================================
+``func_req_t``    ``rd_valid``            1       Read request.
+``func_req_t``    ``rd_addr``             16      Read word address.
+``func_req_t``    ``wr_valid``            1       Write request.
+``func_req_t``    ``wr_addr``             16      Write word address.
+``func_req_t``    ``wr_data``             144     Write data, ``F`` bits used.
+``func_req_t``    ``wr_be``               18      Byte enables, bit k covers data bits 8k+7:8k.
+``func_rsp_t``    ``rd_ready``            1       Read accepted when ``rd_valid`` is also high.
+``func_rsp_t``    ``wr_ready``            1       Write accepted when ``wr_valid`` is also high.
+``func_rsp_t``    ``rd_valid``            1       ``rd_data`` carries read data this cycle.
+``func_rsp_t``    ``rd_corrected``        1       Some lane had a single-bit error, corrected in ``rd_data``. Comes with ``rd_valid``.
+``func_rsp_t``    ``rd_uncorrectable``    1       Some lane is uncorrectable and returns its data bits as stored. Comes with ``rd_valid``.
+``func_rsp_t``    ``rd_data``             144     Read data, ``F`` bits used.
+``mem_req_t``     ``rd_en``               1       Read.
+``mem_req_t``     ``rd_addr``             16      Physical read word address.
+``mem_req_t``     ``wr_en``               1       Write.
+``mem_req_t``     ``wr_addr``             16      Physical write word address.
+``mem_req_t``     ``wr_data``             148     Write data, ``W + C`` bits used.
+``mem_req_t``     ``wr_mask``             148     Per-bit write enable.
+``mem_rsp_t``     ``rd_data``             148     Read data, ``read_lat`` cycles after the read.
+================  ======================  ======  ===============================================
 
 Builds and shapes
 -----------------
@@ -116,7 +120,8 @@ A build is one configuration: number of collars, sequencer slots (up to 8), grou
 stages (1 to 4), failure FIFO depth and the reset toggle budget, plus one shape per collar. A shape
 gives ``depth`` (64 to 65,536 words), ``W`` (8 to 144), port kind, ``mux`` (1, 2, 4 or 8), read
 latency (1 or 2), ``R`` (0 to 4, with ``R x mux`` at most 32), ``C`` (0 to 4), spare words (0 or 8),
-the redundancy scheme, a row scramble, the default group and the whole-word flag. Every build's
+the redundancy scheme, a row scramble, the default group, the whole-word flag and the ECC field (no
+ECC, or SECDED lanes of 16, 32, 64 or 128 data bits, see `ECC-protected collars`_). Every build's
 values are readable in BUILD_INFO and the SHAPE registers, so a test never needs the RTL to know the
 shape it runs on. The whole-word flag is not in SHAPE1, and a test takes it from the build table.
 
@@ -125,54 +130,73 @@ bit of the macro word on every write (see `Functional port`_ and `Macro ports`_)
 
 The shipped builds are: 0 default (16 collars), 1 minimum (one 64x8 collar, no spares), 2 maximum
 shape (one 65,536x144 collar, four spare rows and columns, two link stages), 3 spare sweep (8
-collars), 4 wide (64 collars) and 5 layout (3 collars on the ASAP7 platform macros). All builds
-have 4 slots except builds 1, 2 and 5 (one slot), a 64-entry FIFO and IDCODE 0x1A3B_1001.
+collars), 4 wide (64 collars), 5 layout (4 collars on the ASAP7 platform macros) and 6 ECC sweep (4
+collars). All builds have 4 slots except builds 1, 2 and 5 (one slot) and build 6 (two slots), and
+all have a 64-entry FIFO and IDCODE 0x1A3B_1001. ECC is on collars 0, 1, 4, 6 and 7 of the default
+build, on every collar of build 6 and on collar 3 of build 5. The other builds have no ECC.
+
+In the tables below the ECC column gives the lanes and their data bits, so ``2 x 64`` is two
+64-bit lanes.
 
 Layout build (5), one group, toggle budget 128:
 
-======  =============  ======  ===  =======  ============  =====  ==========  ===============================
-Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Whole word  Macros
-======  =============  ======  ===  =======  ============  =====  ==========  ===============================
-0       256 x 32       SP      4    1        2 / 2 / 0     ESP    yes         fakeram7_256x34, fakeram_32x46
-1       64 x 64        1R1W    1    1        0 / 0 / 8     WORD   no          fakeregfile_64x64
-2       512 x 8        SP      4    2        0 / 0 / 8     WORD   yes         fakeram_512x8
-======  =============  ======  ===  =======  ============  =====  ==========  ===============================
+======  =============  ======  ===  =======  ============  =====  ==========  =======  ===============================
+Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Whole word  ECC      Macros
+======  =============  ======  ===  =======  ============  =====  ==========  =======  ===============================
+0       256 x 32       SP      4    1        2 / 2 / 0     ESP    yes         none     fakeram7_256x34, fakeram_32x46
+1       64 x 64        1R1W    1    1        0 / 0 / 8     WORD   no          none     fakeregfile_64x64
+2       512 x 8        SP      4    2        0 / 0 / 8     WORD   yes         none     fakeram_512x8
+3       64 x 22        SP      1    1        0 / 0 / 0     NONE   yes         1 x 16   fakeram_64x22
+======  =============  ======  ===  =======  ============  =====  ==========  =======  ===============================
 
 In the layout build the top module is ``amb_pnr_top``, which has the ports of ``amb_top`` without
 ``mem_req``, ``mem_rsp``, ``spare_req`` and ``spare_rsp`` and places the macros at each collar's
 macro ports. A spare column is the top bits of a wider macro (collar 0 uses 32 of the 34 bits of
 its main macro as data and 2 as spare IOs), and the spare rows are a small macro of its own (the
 low 34 bits of the first ``R x mux`` words of a 32x46 macro). Collar 2 registers the macro's read
-data once more for read latency 2.
+data once more for read latency 2. The 22 bits of collar 3's macro are one 16-bit ECC lane with its
+6 check bits.
 
 Default build:
 
-======  =============  ======  ===  =======  ============  =====  =====  =====================
-Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Group  Row scramble
-======  =============  ======  ===  =======  ============  =====  =====  =====================
-0       4096 x 72      SP      8    2        4 / 4 / 0     RM     0      none
-1       4096 x 72      SP      8    2        4 / 4 / 0     ESP    0      none
-2       3072 x 64      SP      8    2        2 / 2 / 0     ESP    1      none
-3       2048 x 64      1R1W    4    1        2 / 2 / 0     ESP    1      none
-4       2048 x 39      SP      4    1        2 / 1 / 0     RM     2      none
-5       1536 x 32      SP      4    1        2 / 2 / 0     ESP    2      none
-6       1024 x 72      SP      4    2        2 / 2 / 0     RM     3      4 bits, swap 0 and 1, invert 2
-7       1024 x 32      1R1W    4    1        1 / 1 / 0     ESP    3      none
-8       512 x 64       SP      4    1        1 / 1 / 0     ESP    4      none
-9       640 x 32       SP      2    1        0 / 0 / 8     WORD   4      none
-10      256 x 32       SP      2    1        0 / 2 / 0     ESP    5      3 bits, swap 0 and 1, invert 0
-11      256 x 64       1R1W    2    1        0 / 0 / 8     WORD   5      none
-12      128 x 64       1R1W    1    1        0 / 0 / 8     WORD   6      none
-13      128 x 32       SP      1    1        0 / 0 / 8     WORD   6      none
-14      64 x 32        SP      1    1        0 / 0 / 0     NONE   7      none
-15      64 x 32        1R1W    1    2        0 / 0 / 8     WORD   7      none
-======  =============  ======  ===  =======  ============  =====  =====  =====================
+======  =============  ======  ===  =======  ============  =====  =====  =======  =====================
+Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Group  ECC      Row scramble
+======  =============  ======  ===  =======  ============  =====  =====  =======  =====================
+0       4096 x 72      SP      8    2        4 / 4 / 0     RM     0      1 x 64   none
+1       4096 x 72      SP      8    2        4 / 4 / 0     ESP    0      1 x 64   none
+2       3072 x 64      SP      8    2        2 / 2 / 0     ESP    1      none     none
+3       2048 x 64      1R1W    4    1        2 / 2 / 0     ESP    1      none     none
+4       2048 x 39      SP      4    1        2 / 1 / 0     RM     2      1 x 32   none
+5       1536 x 32      SP      4    1        2 / 2 / 0     ESP    2      none     none
+6       1024 x 72      SP      4    2        2 / 2 / 0     RM     3      1 x 64   4 bits, swap 0 and 1, invert 2
+7       1024 x 39      1R1W    4    1        1 / 1 / 0     ESP    3      1 x 32   none
+8       512 x 64       SP      4    1        1 / 1 / 0     ESP    4      none     none
+9       640 x 32       SP      2    1        0 / 0 / 8     WORD   4      none     none
+10      256 x 32       SP      2    1        0 / 2 / 0     ESP    5      none     3 bits, swap 0 and 1, invert 0
+11      256 x 64       1R1W    2    1        0 / 0 / 8     WORD   5      none     none
+12      128 x 64       1R1W    1    1        0 / 0 / 8     WORD   6      none     none
+13      128 x 32       SP      1    1        0 / 0 / 8     WORD   6      none     none
+14      64 x 32        SP      1    1        0 / 0 / 0     NONE   7      none     none
+15      64 x 32        1R1W    1    2        0 / 0 / 8     WORD   7      none     none
+======  =============  ======  ===  =======  ============  =====  =====  =======  =====================
 
 The default toggle budget is 512. The scramble of a shape maps the logical row (word address
 divided by ``mux``) to the physical row: physical row bit ``i`` is logical row bit ``perm[i]``,
 inverted where ``invert[i]`` is set, for the low ``scramble_bits`` bits, and the remaining bits pass
 straight. Collar 6 has ``perm = (1, 0, 2, 3)`` and ``invert = 0b0100``, collar 10 has
 ``perm = (1, 0, 2)`` and ``invert = 0b001``.
+
+ECC sweep build (6), two slots, four groups (collar ``c`` in group ``c``), toggle budget 512, no row
+scramble:
+
+======  =============  ======  ===  =======  ============  =====  ==========  =======
+Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Whole word  ECC
+======  =============  ======  ===  =======  ============  =====  ==========  =======
+0       256 x 144      SP      4    2        1 / 1 / 0     ESP    no          2 x 64
+1       128 x 22       1R1W    1    1        0 / 0 / 8     WORD   no          1 x 16
+2       512 x 137      SP      4    1        1 / 2 / 0     RM     no          1 x 128
+3       64 x 44        SP      1    2        0 / 0 / 0     NONE   yes         2 x 16
+======  =============  ======  ===  =======  ============  =====  ==========  =======
 
 Resets
 ------
@@ -193,10 +217,13 @@ after a core reset alone:
   after the reset, and an array that still answered a read or a write accepted before it would
   leave the power-up load waiting.
   Macro contents are not reset. A test cut by the reset leaves its partial pattern in the macro,
-  and an online hold window cut by it can leave its word inverted (see `Port sharing`_).
+  and an online hold window cut by it can leave its word inverted (see `Port sharing`_). On an ECC
+  collar every lane of that word then reads uncorrectable.
 * Every register, the FIFO and its overflow count, the interrupt state, the scheduler, the program
   store and every collar return to their reset values. ``irq``, ``keyon_done`` and ``keyon_pass``
   are low. Any run, key-on test or diagnostic stall ends without a result.
+* On every ECC collar the live error records, counts and snapshots of both sources are cleared, an
+  armed injection is disarmed and ECC_STATE taken is cleared. ECC_CE_THRESHOLD returns to 0.
 * The TAP controller, its IR and any scan in progress are not affected. A TAP register access
   whose request was at the core is answered as lost when the core leaves reset, and the capture
   then shows ready 1, lost 1, error 0 and rdata 0 (see `Register access protocol`_). This
@@ -257,11 +284,13 @@ Functional port
 
 A request is accepted in a cycle in which its valid and the matching ready are both high. The
 functional logic holds valid and the payload stable until the request is accepted. A read accepted
-in cycle ``t`` returns ``rd_data`` with ``rd_valid`` high in cycle ``t + read_lat`` exactly. Reads
-return in acceptance order. A write accepted in cycle ``t`` updates the bytes whose enables are set,
-and a write with no byte enable set is accepted and changes nothing. A collar with the whole-word
-flag ignores ``wr_be``: every write it accepts updates all ``W`` data bits, also in the held word of
-an online test.
+in cycle ``t`` returns ``rd_data`` with ``rd_valid`` high in cycle ``t + read_lat`` exactly on a
+collar without ECC, and in cycle ``t + read_lat + 1`` exactly on an ECC collar. Reads return in
+acceptance order. A write accepted in cycle ``t`` updates the bytes whose enables are set, and a
+write with no byte enable set is accepted and changes nothing. An ECC collar writes whole lanes (see
+`Functional access on an ECC collar`_). A collar with the whole-word flag ignores ``wr_be``: every
+write it accepts updates all ``F`` data bits (every lane on an ECC collar), also in the held word
+of an online test.
 
 * SP collars have one ready (``rd_ready`` equals ``wr_ready``). The functional logic never raises
   ``rd_valid`` and ``wr_valid`` together on an SP collar. The collar asserts on it, and the outcome
@@ -271,7 +300,9 @@ an online test.
 * A read accepted after a write returns the written data, with no gap needed between them.
 * Addresses must be below ``depth``. The collar asserts on a larger address, and the outcome is
   undefined. Bits of ``rd_addr`` and ``wr_addr`` above the collar's address width are ignored.
-* Bits of ``rd_data`` at and above ``W`` are 0. ``rd_data`` is meaningful only with ``rd_valid``.
+* Bits of ``wr_data`` at and above ``F`` are ignored. Bits of ``rd_data`` at and above ``F`` are 0.
+  ``rd_data`` and the two ECC flags are meaningful only with ``rd_valid``, and the flags are 0 on a
+  collar without ECC.
 
 ``ready`` is low in reset, until the power-up fuse load has ended, while a key-on test is pending
 or running, whenever the collar is in a test mode, and while the last test accesses drain after a
@@ -301,8 +332,9 @@ raw space).
 
 Write masks:
 
-* Functional writes set the mask bits of the enabled bytes of the ``W`` data bits. Spare IO bits
-  are not written while no spare column is in use.
+* Functional writes set the mask bits of the enabled bytes of the ``W`` data bits. On an ECC
+  collar they set the mask bits of the ``d + k`` stored bits of every enabled lane, and
+  ``wr_data`` carries the codeword. Spare IO bits are not written while no spare column is in use.
 * Raw-mode test writes set all ``W + C`` mask bits.
 * Repaired-mode test writes set the ``W`` data bits and leave the spare IOs unwritten.
 
@@ -311,6 +343,215 @@ stores all ``W + C`` bits of ``wr_data``. The IOs outside the data path (unused 
 IOs that a spare column replaces) then take undefined values on every functional, online and
 repaired-mode write. Nothing reads them outside raw mode, and a raw-mode test writes every IO before
 it reads it.
+
+ECC-protected collars
+---------------------
+
+A collar whose shape has an ECC field protects each word with a single-error-correcting,
+double-error-detecting (SECDED) Hsiao code. The code sits only in the collar's functional path.
+Functional writes are encoded after acceptance, functional reads are decoded as the last step before
+the port, and every test mode reads and writes the stored bits as they are. The hub adds a
+threshold for corrected errors, a capture command, an injection command and a valid bit per collar
+for the error records.
+
+Shapes and lanes
+~~~~~~~~~~~~~~~~
+
+A word of an ECC collar is one or more lanes. A lane holds ``d`` data bits and ``k`` check bits:
+
+==============  ======  =====  =====  ====================
+SHAPE1 [24:22]  Code    ``d``  ``k``  Stored bits per lane
+==============  ======  =====  =====  ====================
+0               none
+1               SECDED  16     6      22
+2               SECDED  32     7      39
+3               SECDED  64     8      72
+4               SECDED  128    9      137
+==============  ======  =====  =====  ====================
+
+* ``W`` (the data width of the build tables and SHAPE0 bits 31:24) is the stored width. It must
+  equal ``lanes x (d + k)`` exactly, with at least one lane. A build whose shape does not fit, or
+  whose ECC field is 5 to 7, fails elaboration with a message.
+* The functional port sees ``F = lanes x d`` bits. A 72-bit macro holds one 64-bit lane, a 144-bit
+  macro two 64-bit lanes, a 39-bit macro one 32-bit lane and a 44-bit macro two 16-bit lanes.
+* Lane ``l`` occupies stored bits ``l(d + k)`` to ``l(d + k) + d + k - 1``, data bits low and check
+  bits high (``{check[k-1:0], data[d-1:0]}``). Its data are functional data bits ``l d`` to
+  ``l d + d - 1``. Stored-bit positions within a lane run from 0 to ``d + k - 1``, and positions
+  ``d`` and up are the check bits.
+* Spare IOs, spare rows, the word CAM and the IO shift carry stored bits, so a check bit is repaired
+  like a data bit.
+
+The code
+~~~~~~~~
+
+The parity-check matrix has one column of ``k`` bits per stored bit of a lane. The column of data
+bit ``i`` is the value for ``i`` in the table of the lane width below, with syndrome bit ``j`` in
+bit ``j`` of the value. Check bit ``j`` has the unit column ``1 << j``. Every column has odd weight,
+and no two columns are equal.
+
+* Encoding sets check bit ``j`` to the XOR of the lane's data bits whose column has bit ``j`` set.
+* The syndrome is the XOR of the columns of the stored bits that are 1. This equals the check bits
+  recomputed from the stored data XOR the stored check bits.
+
+.. include:: ecc_matrix.rst
+
+The RTL's constant table (``rtl/pkg/amb_ecc_pkg.sv``) and the tables above are written by the same
+generator (``rtl/pkg/gen_ecc_pkg.py``). The decoder takes each lane alone:
+
+===============================  =============  ===========================================================
+Syndrome                         Lane outcome   Data bits returned for the lane
+===============================  =============  ===========================================================
+0                                no error       As stored.
+the column of stored bit ``i``   corrected      Stored bit ``i`` inverted when it is a data bit, else as stored.
+any other value                  uncorrectable  As stored.
+===============================  =============  ===========================================================
+
+Every single-bit error in a lane is therefore corrected, also in a check bit, and every double-bit
+error is uncorrectable. Three or more errors in a lane can give any of the three outcomes, and the
+decoder follows the table in every case. Each table is chosen so that a lane with all ``d + k``
+stored bits inverted decodes uncorrectable, because the XOR of all its columns is nonzero and
+matches no column. The generator checks this rule for every width. No 8-bit Hsiao code meets it,
+which is why there are no 8-bit lanes. A read never writes a corrected word back.
+
+Functional access on an ECC collar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The write granule is the lane. The byte enables of lane ``l`` are bits ``l d / 8`` to
+  ``(l + 1) d / 8 - 1`` of ``wr_be``, and they must be all set or all clear. The collar asserts
+  this on every accepted write, and the outcome of a write that breaks it is undefined. A lane with
+  its enables set is written whole, a lane with its enables clear keeps its stored bits, and the
+  collar never reads a word to merge a write into it. A write with no lane enabled is accepted and
+  changes nothing. A whole-word collar ignores ``wr_be`` and writes every lane.
+* Encoding sits on the write path after acceptance and before the repair steering, so every store
+  that a functional write reaches holds a codeword. These stores are the macro, a spare row, a word
+  CAM entry and the online test's save register.
+* A read accepted in cycle ``t`` returns ``rd_data``, ``rd_corrected`` and ``rd_uncorrectable``
+  with ``rd_valid`` in cycle ``t + read_lat + 1``. Reads return in acceptance order. A 1R1W read and
+  write of one word in one cycle still return the old data, and a read accepted after a write
+  returns the written data with no gap. Ready timing and the two-cycle wait bound of the online
+  test are those of a collar without ECC.
+* Decoding is the last step of the read path, after the word CAM, the spare-row and IO-shift
+  steering and the held-word select of the online test. Data and flags are registered, and this
+  register is the extra cycle.
+* ``rd_corrected`` is 1 when some lane was corrected, and ``rd_uncorrectable`` is 1 when some lane
+  is uncorrectable. Both are 1 when two lanes differ in this way. An uncorrectable lane returns its
+  data bits as stored, and every other lane returns its decoded data.
+
+The contents that a read meets:
+
+* After March C- or March C+, which use the solid background, every stored bit of each tested word
+  is 0. That is the codeword of data 0, so functional reads after a key-on test see no error.
+* The other programs leave patterns that are in general not codewords. Software must write a word
+  before it reads it after such a test, or the read reports whatever the pattern decodes to.
+* A word CAM entry's data is undefined until the word is first written after the apply (see
+  `Repair state`_), so a read of it before then can report an error.
+
+Test modes
+~~~~~~~~~~
+
+Every test mode bypasses the code. Raw and repaired tests, the key-on test included, write and read
+all ``W`` stored bits, and raw tests also the spare IOs. Check-bit cells are therefore tested,
+recorded, counted, analysed and repaired exactly like data-bit cells, and the toggle budget still
+counts ``W + C``. A test read is never decoded and makes no ECC error, and a test write never takes
+an injection.
+
+Error records and counts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ECC collar keeps the errors of two sources apart:
+
+* functional, which is every accepted functional read, word CAM hits and reads of the online test's
+  held word included
+* online, which is the first read of each online word test (see `Online test on an ECC collar`_).
+
+Each source has a live record, a live corrected count and a live uncorrectable count, and a snapshot
+of the three. The counts are 16 bits wide and saturate at 0xFFFF.
+
+A read with an error counts once, as uncorrectable when any lane is uncorrectable and as corrected
+otherwise. Its entry holds that class, the logical word address, the lowest lane of that class and
+that lane's syndrome (``k`` bits, zero-extended to 9). A read without an error changes nothing. The
+record then follows these rules, so that it shows the first uncorrectable error when there was one,
+and the first corrected error otherwise:
+
+=====================  ==============  ==================================================================
+Record                 Arriving error  Record after it
+=====================  ==============  ==================================================================
+empty (valid 0)        either class    The entry, with valid 1 and overflow 0.
+valid, corrected       uncorrectable   Class, address, lane and syndrome of the entry, overflow as it was.
+valid, corrected       corrected       Unchanged, and overflow set.
+valid, uncorrectable   either class    Unchanged, and overflow set.
+=====================  ==============  ==================================================================
+
+Software never clears a live record directly. An ECC_CAPTURE write for a collar copies, in one
+cycle, the live records and counts of both sources into the snapshots and clears the live ones. An
+error in that same cycle goes into the new live record and counts as its first. A snapshot holds
+until the next capture of its collar. A window read that starts after the ECC_CAPTURE transfer has
+completed sees the new snapshot.
+
+Two other events clear records:
+
+* ONLINE_START clears, in each collar that it enables, the live online record and the online counts.
+  The online snapshot is kept.
+* A core reset clears the live records, the counts and the snapshots of both sources.
+
+Interrupts and valid bits
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* INT_ECC_UE (bit 6) is set by every uncorrectable functional read of any collar.
+* INT_ECC_CE (bit 7) is set when a corrected functional read increments a collar's live corrected
+  count to a value equal to ECC_CE_THRESHOLD. A threshold of 0 never sets it. A count that already
+  stands at or above the threshold sets nothing until a capture has cleared it and it climbs to the
+  threshold again, and then the bit is set again.
+* First reads of the online test never set either bit. They count as online errors instead.
+* ECC_VALID_LO and ECC_VALID_HI show, per collar, the valid bit of the live functional record.
+
+Injection
+~~~~~~~~~
+
+Injection lets software test the decoder and the reporting path in the field.
+
+* An accepted ECC_INJECT write arms one injection in its collar, a lane and up to two stored-bit
+  positions in that lane. It replaces an injection that is already armed. A write with neither
+  position valid disarms. Two equal valid positions invert that bit once. Every accepted
+  ECC_INJECT write, a disarming one included, clears ECC_STATE taken.
+* The next functional write accepted by the collar that writes the armed lane (its lane enables
+  set, or any write on a whole-word collar) stores its codeword with the valid positions of that
+  lane inverted, in whichever store the write reaches: the macro, a spare row, a word CAM entry or
+  the save register of the online test's held word. The collar then disarms and sets ECC_STATE
+  taken.
+* Online writes (the inverse write and the restore), test-mode writes and reads neither take nor
+  disarm an injection.
+* A core reset disarms the injection and clears taken.
+
+One position gives a single-bit error, which every later read of the word corrects, and two
+different positions give a double-bit error, which reads uncorrectable. The word keeps the
+injected error until it is written again.
+
+ECC registers
+~~~~~~~~~~~~~
+
+======  ================  ======  =====  ====================================================================
+Offset  Name              Access  Reset  Fields
+======  ================  ======  =====  ====================================================================
+0xF00   ECC_CE_THRESHOLD  RW      0      [15:0] live corrected count that sets INT_ECC_CE, 0 never. Not shadowed.
+0xF04   ECC_CAPTURE       WO      0      [5:0] collar whose records and counts are captured.
+0xF08   ECC_INJECT        WO      0      [5:0] collar, [8:6] lane, [9] position 0 valid, [10] position 1 valid, [23:16] position 0, [31:24] position 1.
+0xF0C   ECC_VALID_LO      RO      0      Bit ``c``: collar ``c`` (0 to 31) has a valid live functional record.
+0xF10   ECC_VALID_HI      RO      0      Bit ``c - 32``: the same for collars 32 to 63.
+======  ================  ======  =====  ====================================================================
+
+* ECC_CAPTURE and ECC_INJECT act only on a write with all four strobes set. They answer
+  ``pslverr``, set ERR_ILLEGAL_WRITE and change nothing for a write with other strobes, for a collar
+  at or above the build's collar count and for a collar without ECC. ECC_INJECT also answers
+  ``pslverr`` for a lane at or above the collar's lane count, whether or not a position is valid,
+  and for a valid position at or above ``d + k``.
+* ECC_CE_THRESHOLD follows the general rules, so a write with partial strobes writes only the
+  strobed bytes. It is not shadowed and applies at once, also during a run.
+* The TAP reaches all of them through REG_ACCESS, like every other register.
+* A capture, an injection and a threshold change reach the collar within 8 cycles of the access
+  phase of the APB write, or of the cycle in which the core performs a TAP write. ECC_VALID follows
+  the collar with at most 8 cycles of delay, and INT_ECC_UE and INT_ECC_CE are set at most 8 cycles
+  after ``rd_valid`` of the read that causes them.
 
 APB slave
 ---------
@@ -359,8 +600,8 @@ Offset                         Name                Access  Reset                
 0x004                          BUILD_INFO          RO      build                           [6:0] collars, [11:8] slots, [15:12] groups, [23:16] FIFO depth, [26:24] link stages
 0x008                          CMD                 WO      0                               [3:0] command code
 0x00C                          STATUS              RO      see bits                        see `STATUS`_
-0x010                          INT_STATUS          W1C     0                               [5:0] interrupt bits, see `Interrupt`_
-0x014                          INT_ENABLE          RW      0                               [5:0] enables
+0x010                          INT_STATUS          W1C     0                               [7:0] interrupt bits, see `Interrupt`_
+0x014                          INT_ENABLE          RW      0                               [7:0] enables
 0x018                          ERR_STATUS          W1C     0                               [3:0] error bits, see `Commands and errors`_
 0x020                          TOGGLE_BUDGET       RWS     build (512 default)             [15:0] budget in data bits
 0x024                          HAMMER_COUNT        RWS     16                              [15:0] repeats of a hammer operation, 0 counts as 1
@@ -375,7 +616,7 @@ Offset                         Name                Access  Reset                
 0x200 + 4c                     COLLAR_GROUP        RWS     default group                   [2:0] group of the collar
 0x300 + 4c                     COLLAR_STATUS       RO      0                               [0] done, [1] fail, last run, [2] repair needed, [3] not repairable
 0x400 + 8c                     SHAPE0              RO      shape                           [16:0] words, [31:24] data bits
-0x404 + 8c                     SHAPE1              RO      shape                           [0] port, [4:1] mux, [6:5] latency, [9:7] R, [12:10] C, [16:13] spare words, [18:17] BIRA, [21:19] default group
+0x404 + 8c                     SHAPE1              RO      shape                           [0] port, [4:1] mux, [6:5] latency, [9:7] R, [12:10] C, [16:13] spare words, [18:17] BIRA, [21:19] default group, [24:22] ECC
 0x800                          FIFO_STATUS         RO      0x100                           [7:0] count, [8] empty, [9] full
 0x804                          FIFO_OVERFLOW       RO      0                               dropped records, saturating at 0xFFFF_FFFF
 0x808                          FIFO_HEAD_INFO      RO      0                               [5:0] collar, [12:8] element, [18:16] operation, [31] valid
@@ -388,6 +629,11 @@ Offset                         Name                Access  Reset                
 0xC00 + 4k                     PROG_TABLE          RW      0                               k = 0 to 3: [5:0] first entry, [12:8] element count minus one
 0xD00 to 0xD0C                 ONLINE_*            see     see text                        see `Online transparent test`_
 0xE00 to 0xE08                 FUSE_*              RO      0                               see `Repair steering, chain and fuses`_
+0xF00                          ECC_CE_THRESHOLD    RW      0                               [15:0] corrected count that sets INT_ECC_CE, see `ECC registers`_
+0xF04                          ECC_CAPTURE         WO      0                               [5:0] collar to capture
+0xF08                          ECC_INJECT          WO      0                               collar, lane and up to two positions to inject
+0xF0C                          ECC_VALID_LO        RO      0                               collars 0 to 31 with a valid live functional record
+0xF10                          ECC_VALID_HI        RO      0                               collars 32 to 63 with a valid live functional record
 0x4000 + 0x100 x c + 4 x r     collar window       RO      0                               r = 0 to 63, see `Collar window`_
 0x8000 + 0x200 x c + 4 x r     collar counts       RO      0                               r = 0 to 127, see `Fail counters`_
 =============================  ==================  ======  ==============================  ===================================================
@@ -402,7 +648,8 @@ the group by the last run: the active configuration after a RUN, and the default
 and after a key-on test. The sum is formed over a few cycles after the start, and a read of
 GROUP_STATUS in that time waits for it.
 
-SHAPE1 encodes the port as 0 SP and 1 1R1W, and BIRA as 0 NONE, 1 ESP, 2 RM, 3 WORD.
+SHAPE1 encodes the port as 0 SP and 1 1R1W, BIRA as 0 NONE, 1 ESP, 2 RM, 3 WORD, and ECC as 0 none
+and 1 to 4 for lanes of 16, 32, 64 and 128 data bits. SHAPE0 bits 31:24 give the stored width ``W``.
 
 FIFO_HEAD_* show the oldest FIFO entry. When the FIFO is empty they read 0, including the valid
 bit. FIFO_HEAD_BITS bits above the collar's width read 0.
@@ -440,6 +687,8 @@ Bit  Name            Set by
 3    ONLINE_ERR      The first online test error of each collar.
 4    FUSE_ERR        A fuse load that ends corrupt, and a failed programming.
 5    OVERFLOW        Every dropped fail record.
+6    ECC_UE          Every uncorrectable functional read of an ECC collar.
+7    ECC_CE          A collar's live corrected count reaching ECC_CE_THRESHOLD (see `Interrupts and valid bits`_).
 ===  ==============  ===============================================================
 
 INT_STATUS bits are sticky until software writes 1 to them. When an event and a clearing write hit
@@ -452,29 +701,37 @@ Collar window
 Collar ``c``'s window word ``r`` is read at ``0x4000 + 0x100 x c + 4 x r`` with wait states for the
 round trip over the link. The counters are cleared when the collar starts a program.
 
-====  ==============  =============================================================================
-r     Name            Meaning
-====  ==============  =============================================================================
-0     STATE           [0] busy, [1] done, [2] fail, [3] stalled, [5:4] mode (0 functional, 1 raw, 2 repaired, 3 online)
-1     FAIL_COUNT      Failing compared read operations since start (hammer reads count once).
-2     DROP_COUNT      Records dropped at the collar's local queue since start.
-3     OP_COUNT        Accesses issued since start, diagnostic reruns included.
-4     ELEM_COUNT      Elements finished with capture enabled since start.
-5     REPAIR_RESULT   [0] result valid, [1] repairable, [2] table overflow, [6:4] spare rows used, [10:8] column entries used, [15:12] words used.
-6     REPAIR_ACTIVE   Valid bits of the active state: [3:0] rows, [7:4] column entries, [15:8] words.
-8+k   RESULT_ROW      k = 0 to 3: [31] valid, [15:0] main physical row of analysis result row entry k.
-12+k  RESULT_COL      k = 0 to 3: [31] valid, [7:0] IO of analysis result column entry k.
-16+k  RESULT_WORD     k = 0 to 7: [31] valid, [15:0] logical word of analysis result word entry k.
-24+k  ACTIVE_ROW      k = 0 to 3: active row entry k, as RESULT_ROW.
-28+k  ACTIVE_COL      k = 0 to 3: active column entry k, as RESULT_COL.
-32+k  ACTIVE_WORD     k = 0 to 7: active word entry k, as RESULT_WORD.
-40    ONLINE_STATE    [0] busy, [1] error, [31:16] completed passes since ONLINE_START, saturating.
-41    ONLINE_ERROR    [31] valid, [16:0] address of the first online error (``depth`` for a signature mismatch).
-42    ONLINE_EXP      Expected signature of the last completed pass.
-43    ONLINE_OBS      Observed signature of the last completed pass.
-====  ==============  =============================================================================
+====  ================  =============================================================================
+r     Name              Meaning
+====  ================  =============================================================================
+0     STATE             [0] busy, [1] done, [2] fail, [3] stalled, [5:4] mode (0 functional, 1 raw, 2 repaired, 3 online)
+1     FAIL_COUNT        Failing compared read operations since start (hammer reads count once).
+2     DROP_COUNT        Records dropped at the collar's local queue since start.
+3     OP_COUNT          Accesses issued since start, diagnostic reruns included.
+4     ELEM_COUNT        Elements finished with capture enabled since start.
+5     REPAIR_RESULT     [0] result valid, [1] repairable, [2] table overflow, [6:4] spare rows used, [10:8] column entries used, [15:12] words used.
+6     REPAIR_ACTIVE     Valid bits of the active state: [3:0] rows, [7:4] column entries, [15:8] words.
+8+k   RESULT_ROW        k = 0 to 3: [31] valid, [15:0] main physical row of analysis result row entry k.
+12+k  RESULT_COL        k = 0 to 3: [31] valid, [7:0] IO of analysis result column entry k.
+16+k  RESULT_WORD       k = 0 to 7: [31] valid, [15:0] logical word of analysis result word entry k.
+24+k  ACTIVE_ROW        k = 0 to 3: active row entry k, as RESULT_ROW.
+28+k  ACTIVE_COL        k = 0 to 3: active column entry k, as RESULT_COL.
+32+k  ACTIVE_WORD       k = 0 to 7: active word entry k, as RESULT_WORD.
+40    ONLINE_STATE      [0] busy, [1] error, [2] online ECC error since ONLINE_START, [31:16] completed passes since ONLINE_START, saturating.
+41    ONLINE_ERROR      [31] valid, [16:0] address of the first online error (``depth`` for a signature mismatch).
+42    ONLINE_EXP        Expected signature of the last completed pass.
+43    ONLINE_OBS        Observed signature of the last completed pass.
+48    ECC_STATE         [0] live functional record valid, [1] live online record valid, [2] injection armed, [3] injection taken, [6:4] ECC field of the shape.
+49    ECC_FUNC_REC      Functional snapshot: [31] valid, [30] uncorrectable (0 corrected), [29] overflow, [18:16] lane, [8:0] syndrome.
+50    ECC_FUNC_ADDR     Functional snapshot: [15:0] logical word address.
+51    ECC_FUNC_COUNT    Functional snapshot: [31:16] uncorrectable count, [15:0] corrected count.
+52    ECC_ONLINE_REC    Online snapshot, as ECC_FUNC_REC.
+53    ECC_ONLINE_ADDR   Online snapshot, as ECC_FUNC_ADDR.
+54    ECC_ONLINE_COUNT  Online snapshot, as ECC_FUNC_COUNT.
+====  ================  =============================================================================
 
-Other words read 0. A window of a collar that the build does not have reads 0 without wait states.
+Words 48 to 54 are described in `ECC-protected collars`_. They are not cleared when the collar
+starts a program, and a collar without ECC reads 0 in all of them. Other words read 0. A window of a collar that the build does not have reads 0 without wait states.
 Writes to the window are answered with ``pslverr``.
 
 Fail counters
@@ -587,7 +844,7 @@ Bits     Name      Meaning
 49:18    rdata     Read data of the held result. 0 for a write or when ready is 0.
 =======  ========  ===================================================================
 
-STATUS captured: bits 15:0 are STATUS bits 15:0, bits 21:16 are INT_STATUS bits 5:0, bit 31 is 1
+STATUS captured: bits 15:0 are STATUS bits 15:0, bits 23:16 are INT_STATUS bits 7:0, bit 31 is 1
 when the core is out of reset, and the other bits are 0. Each bit is synchronized into the TCK
 domain, and a word is taken only when two consecutive TCK samples agree, so the captured word is
 one the core actually held, provided it did not change twice within about two TCK periods. A
@@ -1105,6 +1362,17 @@ Timeout and normal end of a group in one cycle                  Normal end wins 
 ABORT and normal end of a run in one cycle                      Normal end wins, the ABORT finds the block idle.
 ABORT during a diagnostic stall                                 Collar ends without a rerun, its queued records still reach the FIFO.
 Functional access and online test on one collar                 See `Online transparent test`_.
+ECC error in the cycle of a capture                             Goes into the new live record and counts as its first, so a corrected read then sets INT_ECC_CE only with a threshold of 1.
+ECC error while software reads the snapshot                     Goes into the live record by the record rules. The snapshot holds until the next capture.
+Window read started after an ECC_CAPTURE write                  Sees the new snapshot.
+Uncorrectable and corrected lanes in one read                   Both flags set. Counts once, as uncorrectable, with the lowest uncorrectable lane.
+Corrected read and a threshold change within 8 cycles           The increment is compared with the old or the new threshold (free).
+Functional write to the armed lane within 8 cycles of the arm   Takes the injection, or leaves it armed for the next such write (free).
+ECC_INJECT within 8 cycles of a write taking the armed one      The write takes the old injection and the new one is armed, or the new one replaces the old and the write takes it (free).
+Online or test write with an injection armed                    Not taken, the injection stays armed.
+Capture or injection while the collar is in a test mode         Taken as at any time. The injection waits for the next functional write.
+Functional write to the held word on an ECC collar              Encoded, then merged into the save register lane by lane. Takes an injection armed for its lane, and the restore stores it.
+Functional read of a held word, lane corrected by first read    Reports the corrected error before the first read's data reaches the save register, none after (see `Online test on an ECC collar`_).
 ==============================================================  ===========================================================
 
 Redundancy analysis
@@ -1390,8 +1658,8 @@ register in the cycle they reach the macro.
 
 * A functional write to the held word anywhere in the window, including the cycle of the first read,
   the cycles that read is in flight and the restore cycle, is merged into the save register in order
-  with its byte enables and does not reach the macro. A write in the restore cycle is merged into
-  the restore data.
+  with its byte enables (its lane enables on an ECC collar) and does not reach the macro. A write in
+  the restore cycle is merged into the restore data.
 * A functional read of the held word returns what a plain macro would return in that cycle: the
   original value with every earlier functional write applied and no later one, with the macro's
   latency, also in the restore cycle.
@@ -1421,3 +1689,44 @@ reset must first stop the online test (ONLINE_STOP, then wait for STATUS ONLINE_
 assert ``rst_n``.
 
 A RUN or KEYON is rejected while online test is enabled.
+
+Online test on an ECC collar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The online test works on stored codewords. The save register is ``W`` bits wide, the inverse write
+inverts all ``W`` stored bits, and the signatures run over stored bits as on any collar.
+
+* The first read of each word is decoded. The save register takes it with its correctable lanes
+  corrected, so the inverse write, the second read's compare and the restore all use the corrected
+  codeword. A lane that a functional write has merged since the window opened keeps the merged
+  codeword, as on any collar.
+* An uncorrectable lane is saved as read. A first read that misreads two bits of a lane therefore
+  has them written back by the restore (a listed known issue).
+* The second read is compared on stored bits with the inverse that was written. It is not decoded.
+* A functional write to the held word is encoded first and merged into the save register lane by
+  lane, with its lane enables (every lane on a whole-word collar). An armed injection is taken by
+  such a write as by any other.
+* A functional read of the held word is decoded like any read and counts in the functional record.
+  It decodes what the held-word select returns (see `Holding a word`_). Until the first read's data
+  has reached the save register, the lanes that no functional write has merged come from the macro
+  with their stored bits. After that every lane comes from the save register, where the first read
+  has already corrected its correctable lanes. A lane that the first read corrects therefore reports
+  a corrected error to a functional read of the first kind and none to one of the second.
+
+A first read that has a corrected or uncorrectable lane is an online ECC error. The first read is
+decoded as the macro returned it, whatever functional writes merge into the save register.
+
+* It goes into the collar's online record and online counts by the rules of
+  `Error records and counts`_, never into the functional ones, and it never sets INT_ECC_UE or
+  INT_ECC_CE.
+* It is an online error of the collar. It sets the collar's error flag (window ONLINE_STATE bit 1)
+  and ONLINE_STATE bit 2, and ONLINE_STATUS error and first failing collar include it.
+  INT_ONLINE_ERR is set once per collar per ONLINE_START, at the collar's first online error of any
+  kind.
+* ONLINE_ERROR keeps the address of the first compare or signature error and is not set by an
+  online ECC error.
+
+The memory of an ECC collar must be written, by the key-on test or by software, before online test
+starts on it. Words that were never written hold arbitrary bits, and the first reads of them report
+online ECC errors. A core reset inside a hold window can leave the word inverted in all ``W`` stored
+bits, and every lane of it then reads uncorrectable (see `The code`_).

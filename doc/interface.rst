@@ -469,8 +469,8 @@ of the three. The counts are 16 bits wide and saturate at 0xFFFF.
 
 A read with an error counts once, as uncorrectable when any lane is uncorrectable and as corrected
 otherwise. Its entry holds that class, the logical word address, the lowest lane of that class and
-that lane's syndrome (``k`` bits, zero-extended to 9). A read without an error changes nothing. The
-record then follows these rules, so that it shows the first uncorrectable error when there was one,
+that lane's syndrome (``k`` bits, zero-extended to 9). The read adds one to the count of its class,
+and a read without an error changes nothing. The record follows these rules, so that it shows the first uncorrectable error when there was one,
 and the first corrected error otherwise:
 
 =====================  ==============  ==================================================================
@@ -546,7 +546,8 @@ Offset  Name              Access  Reset  Fields
   ``pslverr`` for a lane at or above the collar's lane count, whether or not a position is valid,
   and for a valid position at or above ``d + k``.
 * ECC_CE_THRESHOLD follows the general rules, so a write with partial strobes writes only the
-  strobed bytes. It is not shadowed and applies at once, also during a run.
+  strobed bytes. It is not shadowed, and a write takes effect in the collars within the bound
+  below, also during a run.
 * The TAP reaches all of them through REG_ACCESS, like every other register.
 * A capture, an injection and a threshold change reach the collar within 8 cycles of the access
   phase of the APB write, or of the cycle in which the core performs a TAP write. ECC_VALID follows

@@ -6,8 +6,8 @@ and APB access, the register file, the scheduler with its March sequencer slots 
 the failure FIFO, the repair and fuse controller and the online test controller. The collar holds
 everything that depends on the memory's shape: the test engine with its address and data
 generators, the functional and test mux, the comparator, failure capture, redundancy analysis, the
-repair register with its steering and word CAM, and the transparent test engine with its save
-register. The hub sends a collar one element descriptor per March element,
+repair register with its steering and word CAM, the transparent test engine with its save
+register and, on a collar with ECC, the encoder, the decoder and the error records. The hub sends a collar one element descriptor per March element,
 never an address or a data word, so each collar runs one access per cycle over its own address range
 and the hub's wiring does not grow with the data width.
 
@@ -44,6 +44,8 @@ Block diagram
    |                                 +--> amb_bira --> amb_repair_reg --> steering, word CAM  |
    |                                      (fault table,  (chain segment,   amb_transparent   |
    |                                       allocation)    active state)    (online engine)   |
+   |   ECC collars: amb_ecc_enc after write acceptance, amb_ecc_dec and its register         |
+   |   in front of func_rsp, error records, capture and injection in the ECC report module   |
    +-----------------------------------------------------------------------------------------+
 
 Clocks and resets
@@ -69,7 +71,7 @@ Failure FIFO              hub      amb_fail_fifo
 Repair and fuses          hub      amb_repair_ctrl, amb_fuse_load, amb_fuse_program, amb_fuse_ctrl, amb_crc32
 Online test control       hub      amb_online
 Test engine               collar   amb_collar_engine, amb_addr_gen, amb_data_gen
-Collar datapath           collar   amb_collar, amb_collar_port, amb_addr_scramble, amb_repair_steer, amb_word_cam
+Collar datapath           collar   amb_collar, amb_collar_port, amb_addr_scramble, amb_repair_steer, amb_word_cam, amb_ecc_enc, amb_ecc_dec
 Compare and capture       collar   amb_compare, amb_fail_capture, amb_fail_count
 Redundancy analysis       collar   amb_bira, amb_bira_rowcol, amb_bira_table, amb_bira_alloc, amb_bira_check
 Repair register           collar   amb_repair_reg
@@ -87,8 +89,10 @@ Links
 
 Each collar has its own point-to-point command and response links, ``LINK_STAGES`` register stages
 each (1 by default, 2 in the maximum-shape build). The command link carries the mode, start and
-abort, the run parameters, element descriptors with a credit, and collar register reads. The
-response link carries element taken, done, fail, stalled and rerun, and the register read answer.
+abort, the run parameters, element descriptors with a credit, collar register reads, and the ECC
+capture and injection pulses with the corrected-error threshold. The response link carries element
+taken, done, fail, stalled and rerun, the register read answer, and the ECC pulses for an
+uncorrectable read and a threshold reached with the level of the functional record's valid bit.
 Fail records travel on their own valid and ready path with a two-entry skid buffer per stage, so no
 stage has a combinational ready path and nothing is lost when the FIFO pushes back.
 
@@ -215,6 +219,49 @@ retires at most one finished slot per cycle. A group wider than the whole budget
 error. Per-slot timers count running cycles that are not stalled, so a diagnostic stall never times
 a group out.
 
+ECC
+---
+
+A collar whose shape has an ECC field keeps the code in its functional path and nowhere else. The
+stored width ``W`` is the whole codeword of every lane, so the test engine, the comparator, failure
+capture, redundancy analysis and the repair steering see stored bits and need no change. Every test
+access bypasses the code, and check-bit cells are tested and repaired like data-bit cells.
+
+* ``amb_ecc_enc`` is one XOR tree per lane on the accepted write data. It sits in front of the
+  repair steering and runs in parallel with the write address compares, so it adds no cycle. Its
+  codeword is what every store of the write receives (the macro, a spare row, the word CAM and the
+  save register). An armed injection inverts its positions in the codeword of the write that takes
+  it.
+* ``amb_ecc_dec`` is combinational and decodes each lane alone from the table that
+  ``rtl/pkg/gen_ecc_pkg.py`` writes. It is the last step of the read path, after the word CAM, the
+  spare-row and IO-shift steering and the held-word select. Its data and flags go into one new
+  register in front of ``func_rsp``, which is the extra cycle of an ECC collar's read latency
+  (``read_lat + 1``). The first read of an online word test is decoded too, and the save register
+  takes it with its correctable lanes corrected.
+* The collar's ECC report module takes one event per decoded read that has an error, marked
+  functional or online, with its class, address, lowest lane and syndrome. It keeps the live records
+  and counts of both sources and their snapshots, applies a capture in one cycle, clears the online
+  source at ONLINE_START, and answers window words 48 to 54. It drives the uncorrectable pulse, the
+  threshold pulse and the functional valid bit on the response link.
+* In the hub, the register file holds ECC_CE_THRESHOLD and turns an accepted ECC_CAPTURE or
+  ECC_INJECT write into a pulse to the addressed collar over its command link. ``amb_status`` sets
+  INT_ECC_UE and INT_ECC_CE from the collars' pulses and collects their valid bits into ECC_VALID_LO
+  and ECC_VALID_HI. The specification bounds each of these paths, link stages included, at 8
+  cycles.
+
+Apart from the corrected first read, the online test changes only in its widths. The save register
+is ``W`` bits wide, the inverse write and the restore carry stored codewords, and a functional write
+to the held word is encoded before it merges lane by lane. The second read compares stored bits, and
+the signatures run over stored bits as on a collar without ECC.
+
+The decoder and its register replace the path from the macro output through the steering to the
+functional read port, which release 1.0 left with 30% of the period for logic outside the block.
+The path that matters is now the one from the macro's read data through the steering, the
+held-word select and the whole decoder to the new register. ``make synth`` checks it at the slow
+corner against the 450 MHz clock, for a 64-bit lane in the default build and for the 128-bit lane
+of the ECC sweep build's collar 2, which is synthesized alone for this path. The figures are in the
+README's measured results.
+
 Budgets
 -------
 
@@ -228,9 +275,10 @@ Key-on length                   within 2% of the model                      dete
 Functional wait, online test    at most 2 cycles                            two-consecutive-steal limit, joint over both 1R1W ports
 Power-up repair                 at most 4,096 cycles                        701-bit chain moved with valid bits, four fuse reads in flight
 Redundancy                      97% of allocator-repairable maps            stored fault vectors, must-repair during the test, coverage check
+ECC read path                   macro to decoder register in one cycle      decoder in front of one new register, ``make synth`` path check at the slow corner
 ==============================  ==========================================  ======================================================
 
-Key-on schedule of the default build. The group widths are 152, 132, 74, 107, 97, 98, 96 and 64
+Key-on schedule of the default build. The group widths are 152, 132, 74, 114, 97, 98, 96 and 64
 bits against a budget of 512, with four slots. March C- takes ``10 x depth`` cycles per collar.
 
 =====  =====  ==================  ===============  =================
@@ -239,14 +287,14 @@ Group  Width  Longest collar      Start (cycles)   End (cycles)
 0      152    4096 words          0                40,960
 1      132    3072 words          0                30,720
 2      74     2048 words          0                20,480
-3      107    1024 words          0                10,240
+3      114    1024 words          0                10,240
 4      97     640 words           10,240           16,640
 5      98     256 words           16,640           19,200
 6      96     128 words           19,200           20,480
 7      64     64 words            20,480           21,120
 =====  =====  ==================  ===============  =================
 
-Groups 0 to 3 fill the four slots and use 465 of the 512 bits, and each later group waits for a slot.
+Groups 0 to 3 fill the four slots and use 472 of the 512 bits, and each later group waits for a slot.
 Group 0 sets the length at 40,960 cycles plus the element turnarounds and the start and end overhead,
 under 100 cycles in all. The reference model applies the same rules, and the measured KEYON_CYCLES
 must land within 2% of its figure.

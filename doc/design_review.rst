@@ -168,3 +168,72 @@ unit testbench under ``dv/unit``, and the formal proofs by their task in ``dv/fo
        recovery-timing exception with that reason.
      - ``reset_first_cycle`` (TMS sequence from the first TCK edge after the release),
        ``idcode_bypass``
+
+Review of the ECC extension
+---------------------------
+
+ECC-protected memories with syndrome capture change the architecture, so the extension was reviewed
+in the same way. Its five findings are fixed in the architecture and in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - DR-18
+     - Software read the error record over the collar window, tens of cycles per word. A double-bit
+       error overwrote the record meanwhile, and the clear that followed erased the uncorrectable
+       record and its count, so the handler saw nothing.
+     - high
+     - No direct clear. ECC_CAPTURE copies the live records and counts into a snapshot and clears
+       the live ones in the same cycle, and software reads the snapshot. An error in the capture
+       cycle goes into the new live record.
+     - ``ecc_capture_race`` (a corrected error, an uncorrectable one while the snapshot is read, then
+       a capture, and an error in the capture cycle)
+   * - DR-19
+     - The online test found the same uncorrectable word, unused or never written, on every pass. It
+       refilled the shared record within one pass of each clear, raised ECC_UE on every pass and hid
+       the address of a later functional error behind the overflow bit. One stuck bit saturated the
+       corrected count in seconds.
+     - medium
+     - Online first reads have their own record and counts, set INT_ONLINE_ERR once per collar per
+       ONLINE_START, and never touch the functional record or the ECC interrupt bits. Memory must be
+       written before online test starts on an ECC collar.
+     - ``ecc_online_persistent`` (an uncorrectable word under online test for several passes and a
+       functional uncorrectable error elsewhere)
+   * - DR-20
+     - A core reset inside an online hold window left a word inverted. With a free choice of Hsiao
+       matrix, the syndrome of a fully inverted lane can equal a column (in every 8-bit matrix and
+       in most 32-bit ones), so the read returned nearly every data bit of the lane wrong and flagged
+       it only as corrected.
+     - medium
+     - Every matrix is chosen so that a fully inverted lane decodes uncorrectable, which the
+       generator checks, and 8-bit lanes are not offered.
+     - ``ecc_reset_hold`` (core reset in the hold window, then a functional read of the word flags
+       every lane uncorrectable) and the ECC proofs of ``make formal``, one per lane width, with the
+       all-bits-inverted pattern
+   * - DR-21
+     - A read-recovery misread of one or two bits in the online test's first read was flagged by the
+       decoder but kept in the save register, and the restore wrote the misread codeword over good
+       cells.
+     - low
+     - The save register takes the first read with its correctable lanes corrected, so the inverse
+       write, the compare and the restore use the corrected codeword. A two-bit misread is saved as
+       read and written back, which the specification states and the known issues list.
+     - ``ecc_online_misread`` (read-recovery fault on the first online read of a word, data
+       unchanged afterwards, the corrected error in the online record)
+   * - DR-22
+     - The plan claimed that the decoder added nothing to the path from the macro to a register. With
+       one added register the decoder must sit either on the path launched by the macro or after the
+       register, on the path to the output port.
+     - low
+     - The decoder sits between the steering and the new register, and takes the place of the path
+       to the output port with its 30% output budget. The path from the macro's read data through
+       the steering, the held-word select and the decoder to that register is a named check at the
+       slow corner, for a 64-bit and a 128-bit lane.
+     - ``make synth``, the decoder path check (build 0's 64-bit lanes, and build 6's 128-bit collar
+       synthesized alone)

@@ -64,6 +64,11 @@ The model (``dv/model``) is a package of classes:
   exhaustive search whether a map can be repaired at all.
 * ``amb_online_model`` checks that every word is as found after an online test, with the functional
   writes applied, and bounds the pass count from the rate.
+* The ECC model encodes and decodes lanes, keeps the error records, counts and snapshots of both
+  sources, and predicts the flags, the interrupts and the effect of an injection. It takes the
+  parity-check columns from the same generated table as the RTL (``rtl/pkg/amb_ecc_pkg.sv``), which
+  the interface specification prints and which is part of it. Its encoder, decoder and record rules
+  are its own code, written from the specification.
 
 The repair-rate target has its own independent implementation in Python (``dv/ra``): an exhaustive
 allocator, a checker of a repair signature against a fault map, and a generator of clustered and
@@ -171,12 +176,21 @@ Test                                             What it checks
 ``repair_spare_row_fault`` (builds 0, 2, 3, 4)   faulty spare rows never used, repair with the others
 ``repair_word_cam``                              WORD collars with up to 8 and with 9 failing words
 ``online_basic``                                 passes, signatures, stop, every word as found
-``online_intrusion`` (builds 0, 2, 3, 4)         rate 0, threshold 0, 90% random traffic on every collar, waits and data
-``online_window_writes`` (builds 0, 2, 3, 4)     hot words written and read while they are held, SP and 1R1W
+``online_intrusion`` (builds 0, 2, 3, 4, 6)      rate 0, threshold 0, 90% random traffic on every collar, waits and data
+``online_window_writes`` (builds 0, 2, 3, 4, 6)  hot words written and read while they are held, SP and 1R1W
 ``online_1r1w_order`` (builds 0, 3, 4)           circular-buffer traffic on 1R1W collars, order as presented
 ``online_fault_detect``                          stuck cells found, first failing collar, interrupt, error address
 ``online_rejects``                               commands rejected during the load and while online test runs
 ``online_stop_mid``                              stops at random times with and without traffic
+``ecc_traffic`` (builds 0, 6)                    random functional traffic with stuck-at and transient faults in data and check bits: data, latency, flags, records, counts and interrupts
+``ecc_inject`` (builds 0, 6)                     single and double injections in every lane at data and check positions, equal positions, disarm, replace, taken, writes that do not take it
+``ecc_record_rules`` (builds 0, 6)               record fill, overwrite of a corrected record, overflow, lowest lane, saturating counts, the threshold interrupt again after a capture
+``ecc_capture_race`` (builds 0, 6)               an uncorrectable error while the snapshot is read, then a capture, and errors in the capture cycle (DR-18)
+``ecc_online_persistent`` (builds 0, 6)          an uncorrectable word under online test for several passes and a functional error elsewhere, one interrupt per start (DR-19)
+``ecc_reset_hold`` (builds 0, 6)                 core reset in an online hold window, then every lane of the word reads uncorrectable (DR-20)
+``ecc_online_misread`` (builds 0, 6)             read-recovery misread on the first online read of a word: data unchanged, online record (DR-21)
+``ecc_bist_checkbit`` (builds 0, 6)              check-bit faults found by March C- in raw and repaired mode, repair of a check-bit IO, no ECC error from test reads
+``ecc_regs`` (builds 0, 6)                       ECC register resets, strobes and error answers, window words 48 to 54, SHAPE1 ECC field, interrupt bits 6 and 7, access through the TAP
 ``cover_commands``                               every command from the TAP taken and rejected, TAP ABORT, APB commands at every offset around a TAP one, W1C during drops
 ``cover_orders``                                 every order up and down, complement row-fast and column-fast, raw and repaired, every collar
 ``cover_analysis``                               scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)
@@ -210,6 +224,7 @@ Bench                    What it checks
 ``tb_amb_online``        transparent test under 90% traffic, every offset of the window, DR-13, stops
 ``tb_amb_online_ctrl``   the hub's online controller
 ``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model
+``dv/unit/ecc``          encoder and decoder of every lane width against the model's own code: no error, single and double errors, the full inversion
 ``amb_model_selftest``   the reference model's SRAM, fuse and fail counter models on hand-worked cases
 =======================  ========================================================================================
 
@@ -485,6 +500,11 @@ proof states its depth, and an undecided proof counts as a failure.
 * Online port, SP latency 1 and 2 and 1R1W latency 1: every functional access waits at most two
   cycles, a functional read returns what a plain memory would, and the held word is restored with
   every functional write merged in order.
+* ECC code, one proof per lane width (16, 32, 64 and 128 data bits). The encoder and decoder are
+  combinational, so each proof has depth 1. For any data word the proof encodes, inverts no stored
+  bit, any one, any two or every stored bit, and decodes. A word without an error returns its data
+  with no flag, every single error is corrected with the syndrome of its column, and every double
+  error and the full inversion are flagged uncorrectable.
 
 Results and depths are in the README's measured results.
 

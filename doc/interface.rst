@@ -1662,8 +1662,9 @@ register in the cycle they reach the macro.
   with its byte enables (its lane enables on an ECC collar) and does not reach the macro. A write in
   the restore cycle is merged into the restore data.
 * A functional read of the held word returns what a plain macro would return in that cycle: the
-  original value with every earlier functional write applied and no later one, with the macro's
-  latency, also in the restore cycle.
+  original value with every earlier functional write applied and no later one, with the collar's
+  read latency, also in the restore cycle. On an ECC collar that value is then decoded (see
+  `Online test on an ECC collar`_).
 * The second read is compared with the inverse that was actually written, so a write merged after
   the inverse write raises no error.
 

@@ -223,7 +223,7 @@ after a core reset alone:
   store and every collar return to their reset values. ``irq``, ``keyon_done`` and ``keyon_pass``
   are low. Any run, key-on test or diagnostic stall ends without a result.
 * On every ECC collar the live error records, counts and snapshots of both sources are cleared, an
-  armed injection is disarmed and ECC_STATE taken is cleared. ECC_CE_THRESHOLD returns to 0.
+  armed injection is disarmed and ECC_STATE taken is cleared.
 * The TAP controller, its IR and any scan in progress are not affected. A TAP register access
   whose request was at the core is answered as lost when the core leaves reset, and the capture
   then shows ready 1, lost 1, error 0 and rdata 0 (see `Register access protocol`_). This

@@ -7,9 +7,10 @@ the failure FIFO, the repair and fuse controller and the online test controller.
 everything that depends on the memory's shape: the test engine with its address and data
 generators, the functional and test mux, the comparator, failure capture, redundancy analysis, the
 repair register with its steering and word CAM, the transparent test engine with its save
-register and, on a collar with ECC, the encoder, the decoder and the error records. The hub sends a collar one element descriptor per March element,
-never an address or a data word, so each collar runs one access per cycle over its own address range
-and the hub's wiring does not grow with the data width.
+register and, on a collar with ECC, the encoder, the decoder and the error records. The hub sends a
+collar one element descriptor per March element, never an address or a data word, so each collar
+runs one access per cycle over its own address range and the hub's wiring does not grow with the
+data width.
 
 Block diagram
 -------------

@@ -470,8 +470,8 @@ of the three. The counts are 16 bits wide and saturate at 0xFFFF.
 A read with an error counts once, as uncorrectable when any lane is uncorrectable and as corrected
 otherwise. Its entry holds that class, the logical word address, the lowest lane of that class and
 that lane's syndrome (``k`` bits, zero-extended to 9). The read adds one to the count of its class,
-and a read without an error changes nothing. The record follows these rules, so that it shows the first uncorrectable error when there was one,
-and the first corrected error otherwise:
+and a read without an error changes nothing. The record follows these rules, so that it shows the
+first uncorrectable error when there was one, and the first corrected error otherwise:
 
 =====================  ==============  ==================================================================
 Record                 Arriving error  Record after it
@@ -732,8 +732,9 @@ r     Name              Meaning
 ====  ================  =============================================================================
 
 Words 48 to 54 are described in `ECC-protected collars`_. They are not cleared when the collar
-starts a program, and a collar without ECC reads 0 in all of them. Other words read 0. A window of a collar that the build does not have reads 0 without wait states.
-Writes to the window are answered with ``pslverr``.
+starts a program, and a collar without ECC reads 0 in all of them. Other words read 0. A window of a
+collar that the build does not have reads 0 without wait states. Writes to the window are answered
+with ``pslverr``.
 
 Fail counters
 ~~~~~~~~~~~~~
@@ -1729,6 +1730,6 @@ decoded as the macro returned it, whatever functional writes merge into the save
   online ECC error.
 
 The memory of an ECC collar must be written, by the key-on test or by software, before online test
-starts on it. Words that were never written hold arbitrary bits, and the first reads of them report
+starts on it. Words that were never written hold arbitrary bits, and their first reads can report
 online ECC errors. A core reset inside a hold window can leave the word inverted in all ``W`` stored
 bits, and every lane of it then reads uncorrectable (see `The code`_).

@@ -449,11 +449,12 @@ The contents that a read meets:
 Test modes
 ~~~~~~~~~~
 
-Every test mode bypasses the code. Raw and repaired tests, the key-on test included, write and read
+Both test modes bypass the code. Raw and repaired tests, the key-on test included, write and read
 all ``W`` stored bits, and raw tests also the spare IOs. Check-bit cells are therefore tested,
 recorded, counted, analysed and repaired exactly like data-bit cells, and the toggle budget still
-counts ``W + C``. A test read is never decoded and makes no ECC error, and a test write never takes
-an injection.
+counts ``W + C``. A raw or repaired test read is never decoded and makes no ECC error, and a test
+write never takes an injection. The online test is the one test that decodes (see
+`Online test on an ECC collar`_).
 
 Error records and counts
 ~~~~~~~~~~~~~~~~~~~~~~~~

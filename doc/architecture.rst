@@ -225,8 +225,9 @@ ECC
 
 A collar whose shape has an ECC field keeps the code in its functional path and nowhere else. The
 stored width ``W`` is the whole codeword of every lane, so the test engine, the comparator, failure
-capture, redundancy analysis and the repair steering see stored bits and need no change. Every test
-access bypasses the code, and check-bit cells are tested and repaired like data-bit cells.
+capture, redundancy analysis and the repair steering see stored bits and need no change. Every raw
+and repaired test access bypasses the code, and check-bit cells are tested and repaired like
+data-bit cells.
 
 * ``amb_ecc_enc`` is one XOR tree per lane on the accepted write data. It sits in front of the
   repair steering and runs in parallel with the write address compares, so it adds no cycle. Its

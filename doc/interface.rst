@@ -350,7 +350,7 @@ ECC-protected collars
 A collar whose shape has an ECC field protects each word with a single-error-correcting,
 double-error-detecting (SECDED) Hsiao code. The code sits only in the collar's functional path.
 Functional writes are encoded after acceptance, functional reads are decoded as the last step before
-the port, and every test mode reads and writes the stored bits as they are. The hub adds a
+the port, and raw and repaired tests read and write the stored bits as they are. The hub adds a
 threshold for corrected errors, a capture command, an injection command and a valid bit per collar
 for the error records.
 

@@ -233,7 +233,6 @@ class amb_ecc_report;
   bit [1:0] inj_valid;
   int unsigned inj_pos[2];
   bit taken;
-  bit taken_known;  // a disarm leaves taken as the specification does not say
 
   // Pulses seen so far, for the interrupt bits
   int unsigned ue_pulses;
@@ -265,7 +264,6 @@ class amb_ecc_report;
     inj_pos[0] = 0;
     inj_pos[1] = 0;
     taken = 1'b0;
-    taken_known = 1'b1;
   endfunction
 
   // A read with an error; returns 1 when the functional read raises ECC_CE
@@ -318,21 +316,16 @@ class amb_ecc_report;
   endfunction
 
   // INJECTION
-  // An ECC_INJECT write with at least one valid position arms, one without disarms
+  // An accepted ECC_INJECT write with a valid position arms, one without disarms, and both clear
+  // taken
   function void inject_write(int unsigned lane, bit [1:0] valid, int unsigned pos0,
                              int unsigned pos1);
-    if (valid == 0) begin
-      armed = 1'b0;
-      taken_known = 1'b0;
-      return;
-    end
-    armed = 1'b1;
+    taken = 1'b0;
+    armed = valid != 0;
     inj_lane = lane;
     inj_valid = valid;
     inj_pos[0] = pos0;
     inj_pos[1] = pos1;
-    taken = 1'b0;
-    taken_known = 1'b1;
   endfunction
 
   // Stored bits a functional write inverts: the armed positions when it writes the armed lane
@@ -343,7 +336,6 @@ class amb_ecc_report;
     for (int k = 0; k < 2; k++) if (inj_valid[k]) flip[inj_lane*w+inj_pos[k]] = 1'b1;
     armed = 1'b0;
     taken = 1'b1;
-    taken_known = 1'b1;
     return flip;
   endfunction
 
@@ -353,7 +345,7 @@ class amb_ecc_report;
   endfunction
 
   function logic [31:0] state_mask();
-    return taken_known ? 32'h7F : 32'h77;
+    return 32'h7F;
   endfunction
 
   function logic [31:0] rec_word(int unsigned s);

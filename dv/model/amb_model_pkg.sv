@@ -7,6 +7,7 @@ package amb_model_pkg;
 
   `include "amb_fault.svh"
   `include "amb_fault_array.svh"
+  `include "amb_ecc_model.svh"
   `include "amb_march_prog.svh"
   `include "amb_march_interp.svh"
   `include "amb_sched_model.svh"
@@ -16,7 +17,6 @@ package amb_model_pkg;
   `include "amb_online_model.svh"
   `include "amb_model_repair.svh"
   `include "amb_model_check.svh"
-  `include "amb_ecc_model.svh"
 
   // SRAM MODEL REGISTRY
   // Every macro model registers its array under its collar and spare flag at time zero.

@@ -40,9 +40,19 @@ class amb_online_model;
     written_bits[a] = old_bits | bits;
   endfunction
 
+  // On an ECC collar a written lane holds the codeword of its data, and writes are whole lanes
   function amb_word_t expected(int unsigned a);
     amb_word_t value = found[phys_word(a)];
-    if (written.exists(a)) begin
+    if (!written.exists(a)) return value;
+    if (shape_has_ecc(shape)) begin
+      amb_word_t stored = amb_ecc_code::encode(shape, written[a]);
+      int unsigned d = ecc_data_w(shape.ecc);
+      for (int unsigned l = 0; l < shape_lanes(shape); l++)
+        if (written_bits[a][l*d]) begin
+          amb_word_t lane = amb_ecc_code::lane_bits(shape, l);
+          value = (value & ~lane) | (stored & lane);
+        end
+    end else begin
       amb_word_t bits = amb_word_t'(written_bits[a]);
       value = (value & ~bits) | (amb_word_t'(written[a]) & bits);
     end

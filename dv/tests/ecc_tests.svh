@@ -675,8 +675,8 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
     kit.pick_words(c, 8, words);
     kit.fill(c, words);
 
-    // Single: neither a read nor a write without the lane takes it
-    p = random_pos(c);
+    // Single at a data bit: neither a read nor a write without the lane takes it
+    p = $urandom_range(kit.data_w(c) - 1);
     kit.arm(c, l, 2'b01, p, 0);
     kit.expect_state(c, "armed");
     kit.read(c, words[0]);
@@ -703,8 +703,9 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
     kit.capture_check(c, $sformatf("double injection lane %0d positions %0d %0d", other, p, q));
     inject_and_read(c, words[3], l, 2'b11, p, p);
     kit.capture_check(c, $sformatf("equal positions %0d", p));
+    q = kit.data_w(c) + $urandom_range(kit.lane_w(c) - kit.data_w(c) - 1);
     inject_and_read(c, words[4], l, 2'b10, p, q);
-    kit.capture_check(c, $sformatf("position 1 alone, %0d", q));
+    kit.capture_check(c, $sformatf("position 1 alone, check bit %0d", q));
 
     // A second arm replaces the first
     kit.arm(c, l, 2'b11, p, q);
@@ -978,7 +979,7 @@ class amb_test_ecc_record_rules extends amb_ecc_test_base;
   endtask
 endclass
 
-// DR-13: CAPTURE AGAINST ERRORS
+// DR-18: CAPTURE AGAINST ERRORS
 // On every ECC collar: a CE at A and a capture, then a UE at B while software reads the six
 // snapshot words. The snapshot reads back whole and unchanged, and the next capture holds the
 // UE with B's address, lane and syndrome and counts of exactly one UE. Then the capture meets a
@@ -991,7 +992,7 @@ class amb_test_ecc_capture_race extends amb_ecc_test_base;
     for (int unsigned k = 0; k < 6; k++) reg_read(kit.window(c, WIN_ECC_FUNC_REC + k), words[k]);
   endtask
 
-  task automatic dr13(int unsigned c, int unsigned a, int unsigned b);
+  task automatic snapshot_read_race(int unsigned c, int unsigned a, int unsigned b);
     logic [31:0] seen[6];
     logic [31:0] want[6];
     longint unsigned start;
@@ -1095,7 +1096,7 @@ class amb_test_ecc_capture_race extends amb_ecc_test_base;
       kit.write(c, words[2], kit.random_data());
       kit.quiesce();
       kit.capture(c);
-      dr13(c, words[0], words[1]);
+      snapshot_read_race(c, words[0], words[1]);
 
       // The capture cycle: the scoreboard still checks every read, the test checks the records
       board(c).auto_report = 1'b0;
@@ -1123,7 +1124,7 @@ class amb_test_ecc_capture_race extends amb_ecc_test_base;
   endtask
 endclass
 
-// DR-14: A PERSISTENT UE UNDER ONLINE TEST
+// DR-19: A PERSISTENT UE UNDER ONLINE TEST
 // The small ECC collars are set to zero codewords, and word X of each gets a double injection,
 // so every online pass finds it. After the first pass of every collar INT_ONLINE_ERR is cleared
 // and stays clear for two more passes, while INT_ECC_UE, ECC_VALID and the functional record
@@ -1224,8 +1225,8 @@ class amb_test_ecc_online_persistent extends amb_ecc_test_base;
     foreach (list[k]) begin
       logic [31:0] state;
       reg_read(window(list[k], 40), state);
-      check(state[2], $sformatf("collar %0d: ONLINE_STATE 0x%08h without the online ECC error bit",
-                                list[k], state));
+      check(state[2:1] == 2'b11, $sformatf(
+            "collar %0d: ONLINE_STATE 0x%08h, error and online ECC error expected", list[k], state));
       reg_expect(window(list[k], 41), 32'h0, 32'h8000_0000, VIA_APB,
                  $sformatf("collar %0d ONLINE_ERROR (no compare error)", list[k]));
     end
@@ -1308,7 +1309,7 @@ class amb_test_ecc_online_persistent extends amb_ecc_test_base;
   endtask
 endclass
 
-// DR-15: CORE RESET IN A HOLD WINDOW
+// DR-20: CORE RESET IN A HOLD WINDOW
 // On the smallest ECC collar, words 0 to 15 hold random data and the online test runs alone on
 // it. The core reset falls in the cycle after the engine's inverse write to a random word W of
 // them, so W is left inverted in every stored bit. After the reset a functional read of W
@@ -1391,7 +1392,7 @@ class amb_test_ecc_reset_hold extends amb_ecc_test_base;
   endtask
 endclass
 
-// DR-16: MISREAD ON THE FIRST ONLINE READ
+// DR-21: MISREAD ON THE FIRST ONLINE READ
 // The small ECC collars hold zero codewords with random data at a word V. A one-read transient
 // on a random stored bit of V makes the engine's first read of V misread one bit: after a pass
 // the macro still holds V's codeword, a functional read is clean, and the online snapshot holds
@@ -1455,8 +1456,8 @@ class amb_test_ecc_online_misread extends amb_ecc_test_base;
             main_array(c).cells[phys(c, v[c])] & data_bits, board(c).image[v[c]]));
       reg_expect(window(c, 41), 32'h0, 32'h8000_0000, VIA_APB,
                  $sformatf("collar %0d ONLINE_ERROR after a misread", c));
-      reg_expect(window(c, 40), 32'h4, 32'h4, VIA_APB,
-                 $sformatf("collar %0d ONLINE_STATE online ECC error", c));
+      reg_expect(window(c, 40), 32'h6, 32'h6, VIA_APB,
+                 $sformatf("collar %0d ONLINE_STATE error and online ECC error", c));
       kit.read(c, v[c]);
     end
     kit.quiesce();
@@ -1575,6 +1576,8 @@ class amb_test_ecc_bist_checkbit extends amb_march_test_base;
       info($sformatf("collar %0d: %s, a check bit of lane %0d", c, fault.describe(), l));
     end
     raw_and_repaired();
+    foreach (list[k]) kit.capture_check(list[k], "raw and repaired runs, whose reads are not decoded");
+    kit.expect_ints("raw and repaired runs");
 
     // A stuck check-bit IO, seen by functional reads
     foreach (list[k]) begin
@@ -1689,6 +1692,8 @@ class amb_test_ecc_regs extends amb_ecc_test_base;
                      $sformatf("collar %0d without ECC, window word %0d", c, r));
     end
     foreach (kit.collars[k]) kit.expect_state(kit.collars[k], "after reset");
+    reg_expect(REG_ECC_CE_THRESHOLD, 32'h0, '1, VIA_APB, "ECC_CE_THRESHOLD after reset");
+    kit.expect_valid("after reset");
 
     // An armed injection and a live CE record, which the refused writes must leave alone
     kit.pick_words(c0, 4, words);
@@ -1709,6 +1714,8 @@ class amb_test_ecc_regs extends amb_ecc_test_base;
                      "ECC_INJECT lane past the last");
       expect_refused(REG_ECC_INJECT, kit.inject_word(c, 7, 2'b11, 0, 0), 4'hF,
                      "ECC_INJECT lane 7");
+      expect_refused(REG_ECC_INJECT, kit.inject_word(c, board(c).lanes, 2'b00, 0, 0), 4'hF,
+                     "ECC_INJECT disarm with a lane past the last");
       expect_refused(REG_ECC_INJECT, kit.inject_word(c, 0, 2'b01, kit.lane_w(c), 0), 4'hF,
                      "ECC_INJECT position 0 at d + k");
       expect_refused(REG_ECC_INJECT, kit.inject_word(c, 0, 2'b10, 0, kit.lane_w(c)), 4'hF,

@@ -1350,7 +1350,11 @@ class amb_test_ecc_reset_hold extends amb_ecc_test_base;
       #1;
       foreach (main.access_log[i])
         if (main.access_log[i].write && main.access_log[i].word == phys(c, w)) caught = 1'b1;
-      if (caught) env.vif.rst_n = 1'b0;
+      // Well inside the low half of the clock, so that no sampler meets the edge of rst_n
+      if (caught) begin
+        #100;
+        env.vif.rst_n = 1'b0;
+      end
     end
     check(caught, $sformatf("collar %0d: no online write to word %0d", c, w));
     wait_clk(5);

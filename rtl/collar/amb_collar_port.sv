@@ -54,7 +54,14 @@ module amb_collar_port
     output logic online_err_valid,
     output logic [MAX_RAW_ADDR_W-1:0] online_err_addr,
     output logic [31:0] online_misr_exp,
-    output logic [31:0] online_misr_obs
+    output logic [31:0] online_misr_obs,
+    // ECC error injection and decoded read errors, unused without ECC
+    /* verilator lint_off UNUSEDSIGNAL */
+    input amb_ecc_inject_t inject,  // armed injection: lane and positions
+    input logic inject_armed,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic inject_taken,  // pulse: an accepted functional write took the injection
+    output amb_ecc_event_t ecc_event  // registered together with the functional read data
 );
 
   localparam int unsigned AddrW = shape_addr_w(SHAPE);
@@ -62,6 +69,12 @@ module amb_collar_port
   localparam int unsigned Lat = int'(SHAPE.read_lat);
   localparam int unsigned BeW = shape_be_w(SHAPE);
   localparam bit Dual = (SHAPE.port == PORT_1R1W);
+
+  // Stored codewords on an ECC shape, with the lane as write granule
+  localparam bit Ecc = shape_has_ecc(SHAPE);
+  localparam int unsigned FuncW = shape_func_w(SHAPE);
+  localparam int unsigned GranW = shape_gran_w(SHAPE);
+  localparam int unsigned Grans = shape_grans(SHAPE);
 
   // Word CAM lookups, one per source address
   localparam int unsigned LookTest = 0;
@@ -91,7 +104,7 @@ module amb_collar_port
     logic cam_hit;
     logic [DataW-1:0] cam_data;
     logic held;  // functional read of the held word
-    logic [BeW-1:0] held_mask;
+    logic [Grans-1:0] held_mask;
     logic [DataW-1:0] held_data;
     logic [IoW-1:0] exp_data;
     amb_test_tag_t tag;
@@ -120,7 +133,7 @@ module amb_collar_port
   logic rd_order_hold;
   logic wr_held_hit;
   logic rd_held_hit;
-  logic [BeW-1:0] rd_snap_mask;
+  logic [Grans-1:0] rd_snap_mask;
   logic [DataW-1:0] rd_snap_data;
   logic eng_rd_go;
   logic eng_rd_first;
@@ -137,7 +150,8 @@ module amb_collar_port
   logic [IoW-1:0] wr_data_in;
   logic [IoW-1:0] wr_mask_in;
   logic [IoW-1:0] be_mask;
-  logic [BeW-1:0] func_be;
+  logic [Grans-1:0] func_gran;
+  logic [DataW-1:0] func_wr_bits;
 
   logic rd_spare;
   logic wr_spare;
@@ -174,6 +188,7 @@ module amb_collar_port
   logic [DataW-1:0] ret_data;
   logic [DataW-1:0] ret_held_bits;
   logic [DataW-1:0] func_data;
+  logic [DataW-1:0] first_data;
 
   // READY
   // Test accesses own the macro from the test register until their reads have returned.
@@ -215,8 +230,8 @@ module amb_collar_port
       .rd_accept    (func_rd_go),
       .wr_want      (wr_want),
       .wr_addr      (func_req.wr_addr[AddrW-1:0]),
-      .wr_data      (func_req.wr_data[DataW-1:0]),
-      .wr_be        (func_be),
+      .wr_data      (func_wr_bits),
+      .wr_gran      (func_gran),
       .wr_accept    (func_wr_go),
       .steal        (steal),
       .rd_order_hold(rd_order_hold),
@@ -231,6 +246,7 @@ module amb_collar_port
       .eng_wr_data  (eng_wr_data),
       .first_ret    (rd_ret.first),
       .second_ret   (rd_ret.second),
+      .first_data   (first_data),
       .ret_data     (ret_data),
       .busy         (online_busy),
       .err          (online_err),
@@ -264,12 +280,10 @@ module amb_collar_port
   // registers, so the functional request passes one mux level on each side.
   assign sel_test = test_q.valid;
 
-  // A macro without write mask takes every functional write as a whole word.
-  assign func_be  = SHAPE.whole_word ? '1 : func_req.wr_be[BeW-1:0];
-
+  // Functional write granules: bytes, or lanes on an ECC shape
   for (genvar i = 0; i < IoW; i++) begin : g_be
     if (i < DataW) begin : g_data
-      assign be_mask[i] = func_be[i/8];
+      assign be_mask[i] = func_gran[i/GranW];
     end else begin : g_spare
       assign be_mask[i] = 1'b0;
     end
@@ -313,7 +327,7 @@ module amb_collar_port
       wr_go = func_wr_mem;
       wr_bypass = 1'b0;
       wr_log_addr = MAX_RAW_ADDR_W'(func_req.wr_addr[AddrW-1:0]);
-      wr_data_in = IoW'(func_req.wr_data[DataW-1:0]);
+      wr_data_in = IoW'(func_wr_bits);
       wr_mask_in = be_mask;
     end
   end
@@ -486,17 +500,154 @@ module amb_collar_port
   assign ret_data = rd_ret.cam_hit ? rd_ret.cam_data : ret_steered;
 
   for (genvar i = 0; i < DataW; i++) begin : g_held_bits
-    assign ret_held_bits[i] = rd_ret.held && rd_ret.held_mask[i/8];
+    assign ret_held_bits[i] = rd_ret.held && rd_ret.held_mask[i/GranW];
   end
 
   assign func_data = (ret_data & ~ret_held_bits) | (rd_ret.held_data & ret_held_bits);
 
-  always_comb begin
-    func_rsp = '0;
-    func_rsp.rd_ready = rd_ready;
-    func_rsp.wr_ready = wr_ready;
-    func_rsp.rd_valid = rd_ret.func;
-    func_rsp.rd_data = MAX_DATA_W'(func_data);
+  // ECC
+  // Functional writes are encoded after acceptance, so every store holds a codeword. Functional
+  // reads are decoded after the steering and the held-word select, and data, flags and error
+  // event are registered, which adds one cycle to the read latency.
+  if (Ecc) begin : g_ecc
+    localparam amb_ecc_e Code = SHAPE.ecc;
+    localparam int unsigned Lanes = shape_lanes(SHAPE);
+    localparam int unsigned LaneBytes = ecc_data_w(Code) / 8;
+    localparam int unsigned CheckW = ecc_check_w(Code);
+    localparam int unsigned FuncBeW = shape_func_be_w(SHAPE);
+
+    logic [DataW-1:0] wr_code;
+    logic [Lanes-1:0] lane_en;
+    logic [Lanes-1:0] inject_hit;
+    logic [Lanes-1:0][GranW-1:0] inject_bits;
+    logic [FuncBeW-1:0] lane_be;
+
+    logic [DataW-1:0] ret_fixed;
+    logic [FuncW-1:0] ret_func;
+    logic [Lanes-1:0] lane_ce;
+    logic [Lanes-1:0] lane_ue;
+    logic [Lanes-1:0][CheckW-1:0] lane_syndrome;
+    logic [Lat-1:0][AddrW-1:0] rd_addr_q;
+    amb_ecc_event_t event_d;
+
+    logic rd_valid_q;
+    logic [FuncW-1:0] rd_data_q;
+    logic rd_corrected_q;
+    logic rd_uncorrectable_q;
+    amb_ecc_event_t event_q;
+
+    // ENCODE AND INJECT
+    // The lane enable is the byte enable of the lane's lowest byte. The armed injection inverts
+    // its positions in the next accepted functional write of its lane.
+    amb_ecc_enc #(
+        .ECC  (Code),
+        .LANES(Lanes)
+    ) u_enc (
+        .data(func_req.wr_data[FuncW-1:0]),
+        .code(wr_code)
+    );
+
+    assign lane_be = func_req.wr_be[FuncBeW-1:0];
+
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      assign lane_en[l] = SHAPE.whole_word || lane_be[l*LaneBytes];
+      assign inject_hit[l] = inject_armed && (inject.lane == ECC_LANE_W'(l)) && lane_en[l];
+
+      for (genvar b = 0; b < GranW; b++) begin : g_bit
+        assign inject_bits[l][b] = inject_hit[l] &&
+            ((inject.pos_valid[0] && (inject.pos[0] == ECC_POS_W'(b))) ||
+             (inject.pos_valid[1] && (inject.pos[1] == ECC_POS_W'(b))));
+      end
+    end
+
+    assign func_gran = lane_en;
+    assign func_wr_bits = wr_code ^ inject_bits;
+    assign inject_taken = func_wr_go && (|inject_hit);
+
+    // DECODE
+    // The online first read shares the decoder, and its save register takes the corrected code.
+    amb_ecc_dec #(
+        .ECC  (Code),
+        .LANES(Lanes)
+    ) u_dec (
+        .code      (func_data),
+        .code_fixed(ret_fixed),
+        .data      (ret_func),
+        .lane_ce   (lane_ce),
+        .lane_ue   (lane_ue),
+        .syndrome  (lane_syndrome)
+    );
+
+    assign first_data = ret_fixed;
+
+    // Logical word address of each read in flight
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_addr_q <= '0;
+      end else begin
+        rd_addr_q[0] <= rd_log_addr[AddrW-1:0];
+        for (int s = 1; s < Lat; s++) rd_addr_q[s] <= rd_addr_q[s-1];
+      end
+    end
+
+    // Lowest lane of the reported class
+    always_comb begin
+      event_d = '0;
+      event_d.valid = (rd_ret.func || rd_ret.first) && ((|lane_ce) || (|lane_ue));
+      event_d.online = rd_ret.first;
+      event_d.ue = |lane_ue;
+      event_d.addr = MAX_WORD_ADDR_W'(rd_addr_q[Lat-1]);
+      for (int l = Lanes - 1; l >= 0; l--) begin
+        if (event_d.ue ? lane_ue[l] : lane_ce[l]) begin
+          event_d.lane = ECC_LANE_W'(l);
+          event_d.syndrome = ECC_SYN_W'(lane_syndrome[l]);
+        end
+      end
+    end
+
+    // READ REGISTER
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_valid_q <= 1'b0;
+        rd_data_q <= '0;
+        rd_corrected_q <= 1'b0;
+        rd_uncorrectable_q <= 1'b0;
+        event_q <= '0;
+      end else begin
+        rd_valid_q <= rd_ret.func;
+        rd_corrected_q <= rd_ret.func && (|lane_ce);
+        rd_uncorrectable_q <= rd_ret.func && (|lane_ue);
+        if (rd_ret.func) rd_data_q <= ret_func;
+        event_q <= event_d;
+      end
+    end
+
+    always_comb begin
+      func_rsp = '0;
+      func_rsp.rd_ready = rd_ready;
+      func_rsp.wr_ready = wr_ready;
+      func_rsp.rd_valid = rd_valid_q;
+      func_rsp.rd_corrected = rd_corrected_q;
+      func_rsp.rd_uncorrectable = rd_uncorrectable_q;
+      func_rsp.rd_data = MAX_DATA_W'(rd_data_q);
+    end
+
+    assign ecc_event = event_q;
+  end else begin : g_no_ecc
+    // A macro without write mask takes every functional write as a whole word.
+    assign func_gran = SHAPE.whole_word ? '1 : func_req.wr_be[BeW-1:0];
+    assign func_wr_bits = func_req.wr_data[DataW-1:0];
+    assign first_data = ret_data;
+    assign inject_taken = 1'b0;
+    assign ecc_event = '0;
+
+    always_comb begin
+      func_rsp = '0;
+      func_rsp.rd_ready = rd_ready;
+      func_rsp.wr_ready = wr_ready;
+      func_rsp.rd_valid = rd_ret.func;
+      func_rsp.rd_data = MAX_DATA_W'(func_data);
+    end
   end
 
   always_comb begin
@@ -574,6 +725,30 @@ module amb_collar_port
   ) |=> !wr_want || func_wr_go);
   assert property (@(posedge clk) disable iff (!rst_n) rd_wait_q <= 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n) wr_wait_q <= 2'd2);
+
+  // ECC: whole lanes written, one decoded return per cycle, injection only by functional writes
+  if (Ecc) begin : g_ecc_assert
+    localparam int unsigned LaneBytes = ecc_data_w(SHAPE.ecc) / 8;
+
+    for (genvar l = 0; l < shape_lanes(SHAPE); l++) begin : g_lane
+      assert property (@(posedge clk) disable iff (!rst_n)
+          func_wr_go && !SHAPE.whole_word |->
+          (func_req.wr_be[l*LaneBytes+:LaneBytes] == '0) ||
+          (func_req.wr_be[l*LaneBytes+:LaneBytes] == '1))
+      else $error("amb_collar_port: byte enables of lane %0d neither all set nor all clear", l);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) !(rd_ret.func && rd_ret.first));
+    assert property (@(posedge clk) disable iff (!rst_n) inject_taken |-> func_wr_go && inject_armed);
+    assert property (@(posedge clk) disable iff (!rst_n) ecc_event.valid |-> $past(
+        rd_ret.func || rd_ret.first
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        func_rsp.rd_corrected || func_rsp.rd_uncorrectable |-> func_rsp.rd_valid);
+  end else begin : g_no_ecc_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !inject_taken && !ecc_event.valid && !func_rsp.rd_corrected && !func_rsp.rd_uncorrectable);
+  end
 
   // A functional write to the held word stays off the macro
   assert property (@(posedge clk) disable iff (!rst_n) func_wr_go && wr_held_hit |-> !func_wr_mem);

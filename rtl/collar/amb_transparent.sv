@@ -2,9 +2,10 @@
 module amb_transparent
   import amb_pkg::*;
 #(
-    parameter  amb_shape_t  SHAPE = make_shape(64, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0),
+    parameter amb_shape_t SHAPE = make_shape(64, 8, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0),
+    parameter int unsigned GRAN_W = shape_gran_w(SHAPE),  // merge granule in stored bits
     localparam int unsigned DataW = int'(SHAPE.data_bits),
-    localparam int unsigned BeW   = shape_be_w(SHAPE),
+    localparam int unsigned Grans = (DataW + GRAN_W - 1) / GRAN_W,
     localparam int unsigned AddrW = shape_addr_w(SHAPE)
 ) (
     input  logic                                 clk,
@@ -19,14 +20,14 @@ module amb_transparent
     input  logic                                 wr_want,
     input  logic            [         AddrW-1:0] wr_addr,
     input  logic            [         DataW-1:0] wr_data,
-    input  logic            [           BeW-1:0] wr_be,
+    input  logic            [         Grans-1:0] wr_gran,        // byte or lane enables
     input  logic                                 wr_accept,
     output logic                                 steal,          // both functional readies low
     output logic                                 rd_order_hold,  // read waits for an older write
     // Held word
     output logic                                 wr_held_hit,    // write merged, kept off the macro
     output logic                                 rd_held_hit,
-    output logic            [           BeW-1:0] rd_snap_mask,
+    output logic            [         Grans-1:0] rd_snap_mask,
     output logic            [         DataW-1:0] rd_snap_data,
     // Engine accesses
     output logic                                 eng_rd_go,
@@ -34,9 +35,10 @@ module amb_transparent
     output logic                                 eng_wr_go,
     output logic            [         AddrW-1:0] eng_addr,
     output logic            [         DataW-1:0] eng_wr_data,
-    // Read returns, repaired data bits
+    // Read returns, repaired stored bits
     input  logic                                 first_ret,
     input  logic                                 second_ret,
+    input  logic            [         DataW-1:0] first_data,     // correctable lanes corrected
     input  logic            [         DataW-1:0] ret_data,
     // Status
     output logic                                 busy,
@@ -70,15 +72,15 @@ module amb_transparent
     ST_RESTORE = 3'd6
   } state_e;
 
-  function automatic logic [DataW-1:0] byte_bits(input logic [BeW-1:0] be);
+  function automatic logic [DataW-1:0] gran_bits(input logic [Grans-1:0] gran);
     logic [DataW-1:0] bits;
-    for (int i = 0; i < int'(DataW); i++) bits[i] = be[i/8];
+    for (int i = 0; i < int'(DataW); i++) bits[i] = gran[i/GRAN_W];
     return bits;
   endfunction
 
   function automatic logic [DataW-1:0] merge(
-      input logic [DataW-1:0] base, input logic [DataW-1:0] data, input logic [BeW-1:0] be);
-    return (base & ~byte_bits(be)) | (data & byte_bits(be));
+      input logic [DataW-1:0] base, input logic [DataW-1:0] data, input logic [Grans-1:0] gran);
+    return (base & ~gran_bits(gran)) | (data & gran_bits(gran));
   endfunction
 
   function automatic logic [31:0] fold(input logic [DataW-1:0] word);
@@ -109,8 +111,8 @@ module amb_transparent
   logic [AddrW-1:0] addr_q;
   logic [DataW-1:0] save_q;
   logic [DataW-1:0] save_d;
-  logic [BeW-1:0] mask_q;
-  logic [BeW-1:0] mask_d;
+  logic [Grans-1:0] mask_q;
+  logic [Grans-1:0] mask_d;
   logic full_q;
   logic full_d;
   logic [DataW-1:0] inv_q;
@@ -306,7 +308,7 @@ module amb_transparent
 
   // SAVE REGISTER
   // Functional writes to the held word merge here in the order taken. The first read's data
-  // fills only the bytes no write has touched since the window opened.
+  // fills only the granules no write has touched since the window opened.
   assign wr_held_hit = (held_q || first_go) && (wr_addr == addr_q);
   assign wr_merge = wr_accept && wr_held_hit;
   assign rd_held_hit = held_q && (rd_addr == addr_q);
@@ -315,18 +317,18 @@ module amb_transparent
 
   always_comb begin
     logic [DataW-1:0] data;
-    logic [BeW-1:0] mask;
+    logic [Grans-1:0] mask;
     logic full;
     data = first_go ? '0 : save_q;
     mask = first_go ? '0 : mask_q;
     full = first_go ? 1'b0 : full_q;
     if (first_ret) begin
-      data = merge(ret_data, data, mask);
+      data = merge(first_data, data, mask);
       full = 1'b1;
     end
     if (wr_merge) begin
-      data = merge(data, wr_data, wr_be);
-      mask = mask | wr_be;
+      data = merge(data, wr_data, wr_gran);
+      mask = mask | wr_gran;
     end
     save_d = data;
     mask_d = mask;
@@ -455,7 +457,9 @@ module amb_transparent
   // ASSERTIONS
   logic merge_exact;
 
-  assign merge_exact = (save_d == merge(save_q, wr_data, wr_be)) && (mask_d == (mask_q | wr_be));
+  assign merge_exact = (save_d == merge(
+      save_q, wr_data, wr_gran
+  )) && (mask_d == (mask_q | wr_gran));
 
   // Each property is a single expression, so the formal wrapper can reuse it as it stands.
   // Checked at the clock edge, so a random state before the first reset is never judged.
@@ -465,7 +469,7 @@ module amb_transparent
       assert (!(held_q && !held_d) || restore_go);
       // The restore and the inverse write carry the completed save register
       assert (!(invert_go || restore_go) || full_q);
-      // A write merged outside the first read's return lands exactly on its enabled bytes
+      // A write merged outside the first read's return lands exactly on its enabled granules
       assert (!(wr_merge && !first_go && !first_ret) || merge_exact);
       // A functional access never shares its port with an engine access
       assert (!(eng_rd_go && rd_accept));

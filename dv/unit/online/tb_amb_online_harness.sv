@@ -101,7 +101,11 @@ module tb_amb_online_harness
       .online_err_valid(online_err_valid),
       .online_err_addr (online_err_addr),
       .online_misr_exp (online_misr_exp),
-      .online_misr_obs (online_misr_obs)
+      .online_misr_obs (online_misr_obs),
+      .inject          ('0),
+      .inject_armed    (1'b0),
+      .inject_taken    (),
+      .ecc_event       ()
   );
 
   amb_online_tb_sram #(

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds and runs the collar unit testbenches: the port datapath on five shapes, then the whole collar.
+# Builds and runs the collar unit testbenches: the port datapath on ten shapes, then the whole collar.
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
@@ -13,7 +13,8 @@ benches=${BENCHES:-tb_amb_collar_port tb_amb_collar}
 
 port_sources=(
   "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_repair_steer.sv"
-  "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_port.sv"
+  "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_ecc_enc.sv" "$rtl/collar/amb_ecc_dec.sv"
+  "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_port.sv"
   "$rtl/collar/amb_compare.sv"
   "$rtl/collar/amb_fail_capture.sv" "$here/amb_collar_tb_sram.sv"
   "$here/tb_amb_collar_port_harness.sv" "$here/tb_amb_collar_port.sv"

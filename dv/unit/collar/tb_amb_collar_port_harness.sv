@@ -26,6 +26,14 @@ module tb_amb_collar_port_harness
   localparam int unsigned ShiftW = (SpareCols > 0) ? clog2u(SpareCols + 1) : 1;
   localparam int unsigned QueueDepth = 4;
   localparam bit Dual = (SHAPE.port == PORT_1R1W);
+  // ECC lanes; a shape without ECC is one lane of plain data bits
+  localparam bit Ecc = shape_has_ecc(SHAPE);
+  localparam int unsigned FuncW = shape_func_w(SHAPE);
+  localparam int unsigned FuncLat = shape_func_lat(SHAPE);
+  localparam int unsigned Lanes = shape_lanes(SHAPE);
+  localparam int unsigned LaneDataW = Ecc ? ecc_data_w(SHAPE.ecc) : DataW;
+  localparam int unsigned LaneW = Ecc ? shape_lane_w(SHAPE) : DataW;
+  localparam int unsigned LaneBytes = (LaneDataW + 7) / 8;
 
   // DUT SIGNALS
   logic rst_n;
@@ -69,45 +77,54 @@ module tb_amb_collar_port_harness
   logic op_failed;
   logic fail_drop;
 
+  amb_ecc_inject_t inject;
+  logic inject_armed;
+  logic inject_taken;
+  amb_ecc_event_t ecc_event;
+
   // DUT
   amb_collar_port #(
       .SHAPE(SHAPE)
   ) u_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .mode           (mode),
-      .func_en        (func_en),
-      .test_hold      (1'b0),
-      .spare_row_valid(spare_row_valid),
-      .spare_row_addr (spare_row_addr),
-      .io_rd_shift    (io_rd_shift),
-      .io_wr_shift    (io_wr_shift),
-      .cam_valid      (cam_valid),
-      .cam_addr       (cam_addr),
-      .test_valid     (test_valid),
-      .test_op        (test_op),
-      .test_capture   (test_capture),
-      .test_busy      (test_busy),
-      .test_rd_valid  (test_rd_valid),
-      .test_rd        (test_rd),
-      .test_rd_raw    (test_rd_raw),
-      .test_rd_capture(test_rd_capture),
-      .func_req       (func_req),
-      .func_rsp       (func_rsp),
-      .mem_req        (mem_req),
-      .mem_rsp        (mem_rsp),
-      .spare_req      (spare_req),
-      .spare_rsp      (spare_rsp),
-      .online         ('0),
-      .repair_hold    (1'b0),
-      .online_busy    (),
-      .online_err     (),
-      .online_pass    (),
-      .online_passes  (),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mode            (mode),
+      .func_en         (func_en),
+      .test_hold       (1'b0),
+      .spare_row_valid (spare_row_valid),
+      .spare_row_addr  (spare_row_addr),
+      .io_rd_shift     (io_rd_shift),
+      .io_wr_shift     (io_wr_shift),
+      .cam_valid       (cam_valid),
+      .cam_addr        (cam_addr),
+      .test_valid      (test_valid),
+      .test_op         (test_op),
+      .test_capture    (test_capture),
+      .test_busy       (test_busy),
+      .test_rd_valid   (test_rd_valid),
+      .test_rd         (test_rd),
+      .test_rd_raw     (test_rd_raw),
+      .test_rd_capture (test_rd_capture),
+      .func_req        (func_req),
+      .func_rsp        (func_rsp),
+      .mem_req         (mem_req),
+      .mem_rsp         (mem_rsp),
+      .spare_req       (spare_req),
+      .spare_rsp       (spare_rsp),
+      .online          ('0),
+      .repair_hold     (1'b0),
+      .online_busy     (),
+      .online_err      (),
+      .online_pass     (),
+      .online_passes   (),
       .online_err_valid(),
-      .online_err_addr(),
-      .online_misr_exp(),
-      .online_misr_obs()
+      .online_err_addr (),
+      .online_misr_exp (),
+      .online_misr_obs (),
+      .inject          (inject),
+      .inject_armed    (inject_armed),
+      .inject_taken    (inject_taken),
+      .ecc_event       (ecc_event)
   );
 
   amb_compare #(
@@ -219,12 +236,115 @@ module tb_amb_collar_port_harness
     return phys_row(addr) * Mux + addr % Mux;
   endfunction
 
+  // REFERENCE CODE
+  // Written from the code definition: the column of data bit i is the table value, check bit j
+  // has the unit column, and the syndrome is the XOR of the columns of the stored ones.
+  typedef struct {
+    logic [FuncW-1:0] data;
+    logic corrected;
+    logic uncorrectable;
+    int unsigned lane;  // lowest lane of the reported class
+    logic [ECC_SYN_W-1:0] syndrome;
+  } decoded_t;
+
+  function automatic logic [ECC_SYN_W-1:0] code_column(int unsigned i);
+    if (i >= LaneDataW) return ECC_SYN_W'(1) << (i - LaneDataW);
+    case (SHAPE.ecc)
+      ECC_D16: return ECC_SYN_W'(amb_ecc_pkg::ECC_H16[i%16]);
+      ECC_D32: return ECC_SYN_W'(amb_ecc_pkg::ECC_H32[i%32]);
+      ECC_D64: return ECC_SYN_W'(amb_ecc_pkg::ECC_H64[i%64]);
+      default: return ECC_SYN_W'(amb_ecc_pkg::ECC_H128[i%128]);
+    endcase
+  endfunction
+
+  function automatic logic [ECC_SYN_W-1:0] lane_syndrome(logic [LaneW-1:0] stored);
+    logic [ECC_SYN_W-1:0] syndrome;
+    syndrome = '0;
+    for (int i = 0; i < int'(LaneW); i++) if (stored[i]) syndrome ^= code_column(i);
+    return syndrome;
+  endfunction
+
+  // Stored bits of a functional data word, every lane
+  function automatic logic [DataW-1:0] encode(logic [FuncW-1:0] data);
+    logic [DataW-1:0] word;
+    logic [LaneW-1:0] lane;
+    if (!Ecc) return DataW'(data);
+    for (int l = 0; l < int'(Lanes); l++) begin
+      lane = '0;
+      lane[LaneDataW-1:0] = data[l*LaneDataW+:LaneDataW];
+      lane = lane | (LaneW'(lane_syndrome(lane)) << LaneDataW);
+      word[l*LaneW+:LaneW] = lane;
+    end
+    return word;
+  endfunction
+
+  function automatic decoded_t decode(logic [DataW-1:0] word);
+    decoded_t result;
+    logic [LaneW-1:0] lane;
+    logic [ECC_SYN_W-1:0] syndrome;
+    logic found;
+    logic [Lanes-1:0] ce;
+    logic [Lanes-1:0] ue;
+    logic [Lanes-1:0][ECC_SYN_W-1:0] syndromes;
+    result = '{default: '0};
+    if (!Ecc) begin
+      result.data = FuncW'(word);
+      return result;
+    end
+    for (int l = 0; l < int'(Lanes); l++) begin
+      lane = word[l*LaneW+:LaneW];
+      syndrome = lane_syndrome(lane);
+      found = 1'b0;
+      for (int i = 0; i < int'(LaneW); i++) begin
+        if (!found && (syndrome != '0) && (code_column(i) == syndrome)) begin
+          lane[i] = !lane[i];
+          found   = 1'b1;
+        end
+      end
+      ce[l] = found;
+      ue[l] = (syndrome != '0) && !found;
+      syndromes[l] = syndrome;
+      result.data[l*LaneDataW+:LaneDataW] = lane[LaneDataW-1:0];
+    end
+    result.corrected = |ce;
+    result.uncorrectable = |ue;
+    for (int l = int'(Lanes) - 1; l >= 0; l--) begin
+      if (result.uncorrectable ? ue[l] : ce[l]) begin
+        result.lane = l;
+        result.syndrome = syndromes[l];
+      end
+    end
+    return result;
+  endfunction
+
+  // Lane enables of a write: the byte enable of each lane's lowest byte
+  function automatic logic [Lanes-1:0] lane_enables(logic [MAX_BE_W-1:0] be);
+    logic [Lanes-1:0] enables;
+    for (int l = 0; l < int'(Lanes); l++) enables[l] = SHAPE.whole_word || be[l*LaneBytes];
+    return enables;
+  endfunction
+
+  function automatic logic [MAX_BE_W-1:0] lane_bytes(logic [Lanes-1:0] enables);
+    logic [MAX_BE_W-1:0] be;
+    be = '0;
+    for (int b = 0; b < int'(Lanes * LaneBytes); b++) be[b] = enables[b/LaneBytes];
+    return be;
+  endfunction
+
+  // Stored-bit inversions of the armed injection within its lane
+  function automatic logic [LaneW-1:0] inject_bits(amb_ecc_inject_t value);
+    logic [LaneW-1:0] bits;
+    bits = '0;
+    for (int p = 0; p < 2; p++) if (value.pos_valid[p]) bits[value.pos[p]] = 1'b1;
+    return bits;
+  endfunction
+
   // REFERENCE
   logic [IoW-1:0] ref_mem[RawWords];
 
   typedef struct {
     int unsigned due;
-    logic [DataW-1:0] data;
+    logic [DataW-1:0] data;  // stored bits
     int unsigned addr;
   } func_read_t;
 
@@ -236,6 +356,10 @@ module tb_amb_collar_port_harness
   int unsigned failed_count;
   int unsigned func_reads_done;
   int unsigned ready_in_test;
+  int unsigned reads_corrected;
+  int unsigned reads_uncorrectable;
+  int unsigned injections_taken;
+  amb_ecc_event_t last_event;
 
   task automatic error(string text);
     errors++;
@@ -251,36 +375,97 @@ module tb_amb_collar_port_harness
       read_queue.delete();
       if (func_rsp.rd_ready || func_rsp.wr_ready || func_rsp.rd_valid || test_rd_valid || fail_valid)
         error("port active in reset");
+      if (inject_taken || ecc_event.valid) error("ECC outputs active in reset");
     end else begin
       if (func_req.rd_valid && func_rsp.rd_ready) begin
         int unsigned addr;
         addr = int'(func_req.rd_addr) % Words;
-        read_queue.push_back('{due: cycle + Lat, data: ref_mem[addr][DataW-1:0], addr: addr});
+        read_queue.push_back('{due: cycle + FuncLat, data: ref_mem[addr][DataW-1:0], addr: addr
+                             });
       end
       if (func_req.wr_valid && func_rsp.wr_ready) begin
         int unsigned addr;
+        logic [Lanes-1:0] enables;
+        logic [DataW-1:0] code;
+        logic take;
         addr = int'(func_req.wr_addr) % Words;
-        for (int i = 0; i < int'(DataW); i++) begin
-          if (func_req.wr_be[i/8]) ref_mem[addr][i] = func_req.wr_data[i];
+        if (Ecc) begin
+          enables = lane_enables(func_req.wr_be);
+          code = encode(func_req.wr_data[FuncW-1:0]);
+          take = inject_armed && (int'(inject.lane) < int'(Lanes)) && enables[inject.lane];
+          if (take) code[inject.lane*LaneW+:LaneW] ^= inject_bits(inject);
+          for (int i = 0; i < int'(DataW); i++) if (enables[i/LaneW]) ref_mem[addr][i] = code[i];
+          if (inject_taken != take)
+            error($sformatf(
+                  "write of %0d: injection taken %0d, expected %0d", addr, inject_taken, take));
+          if (take) begin
+            injections_taken++;
+            inject_armed <= 1'b0;
+          end
+        end else begin
+          for (int i = 0; i < int'(DataW); i++) begin
+            if (func_req.wr_be[i/8]) ref_mem[addr][i] = func_req.wr_data[i];
+          end
         end
+      end else if (inject_taken) begin
+        error("injection taken with no functional write");
       end
+      if (!Ecc && (inject_taken || ecc_event.valid || func_rsp.rd_corrected ||
+                   func_rsp.rd_uncorrectable))
+        error("ECC output set on a shape without ECC");
+      if (ecc_event.valid && !func_rsp.rd_valid) error("ECC event with no functional read data");
       if (func_rsp.rd_valid) begin
         if (read_queue.size() == 0) begin
           error("functional read data with no read outstanding");
         end else begin
           func_read_t expect_read;
+          decoded_t   expect_data;
           expect_read = read_queue.pop_front();
+          expect_data = decode(expect_read.data);
           if (expect_read.due != cycle)
             error($sformatf(
                   "read of %0d returned at %0d, due %0d", expect_read.addr, cycle, expect_read.due
                   ));
-          if (func_rsp.rd_data != MAX_DATA_W'(expect_read.data))
+          if (func_rsp.rd_data != MAX_DATA_W'(expect_data.data))
             error($sformatf(
                   "read of %0d gave %h, expected %h",
                   expect_read.addr,
                   func_rsp.rd_data,
-                  expect_read.data
+                  expect_data.data
                   ));
+          if ((func_rsp.rd_corrected != expect_data.corrected) ||
+              (func_rsp.rd_uncorrectable != expect_data.uncorrectable))
+            error($sformatf(
+                  "read of %0d flagged corrected %0d uncorrectable %0d, expected %0d %0d",
+                  expect_read.addr,
+                  func_rsp.rd_corrected,
+                  func_rsp.rd_uncorrectable,
+                  expect_data.corrected,
+                  expect_data.uncorrectable
+                  ));
+          if (ecc_event.valid != (expect_data.corrected || expect_data.uncorrectable)) begin
+            error($sformatf("read of %0d: ECC event %0d", expect_read.addr, ecc_event.valid));
+          end else if (ecc_event.valid) begin
+            if (ecc_event.online || (ecc_event.ue != expect_data.uncorrectable) ||
+                (int'(ecc_event.addr) != expect_read.addr) ||
+                (int'(ecc_event.lane) != expect_data.lane) ||
+                (ecc_event.syndrome != expect_data.syndrome))
+              error($sformatf(
+                    "read of %0d: event online %0d ue %0d address %0d lane %0d syndrome %h, expected ue %0d lane %0d syndrome %h",
+                    expect_read.addr,
+                    ecc_event.online,
+                    ecc_event.ue,
+                    ecc_event.addr,
+                    ecc_event.lane,
+                    ecc_event.syndrome,
+                    expect_data.uncorrectable,
+                    expect_data.lane,
+                    expect_data.syndrome
+                    ));
+          end
+          if (ecc_event.valid) last_event = ecc_event;
+          if (expect_data.corrected) reads_corrected++;
+          if (expect_data.uncorrectable) reads_uncorrectable++;
           func_reads_done++;
         end
       end
@@ -316,14 +501,28 @@ module tb_amb_collar_port_harness
     func_req = rnd_wide();
     func_req.wr_data = MAX_DATA_W'(rnd_wide());
     func_req.wr_be = MAX_BE_W'(rnd());
-    func_req.rd_addr = 16'(rnd() % addr_span * (Words / addr_span)) | 16'(rnd() & ~(Words - 1));
-    func_req.wr_addr = 16'(rnd() % addr_span * (Words / addr_span)) | 16'(rnd() & ~(Words - 1));
+    // ECC shapes write whole lanes, and an injection is armed now and then
+    if (Ecc) begin
+      func_req.wr_be = (func_req.wr_be & ~lane_bytes('1)) | lane_bytes(Lanes'(rnd()));
+      if (!inject_armed && (rnd() % 32 == 0))
+        arm(rnd() % Lanes, 2'(rnd()), rnd() % LaneW, rnd() % LaneW);
+    end
+    func_req.rd_addr  = 16'(rnd() % addr_span * (Words / addr_span)) | 16'(rnd() & ~(Words - 1));
+    func_req.wr_addr  = 16'(rnd() % addr_span * (Words / addr_span)) | 16'(rnd() & ~(Words - 1));
     func_req.rd_valid = (rnd() % 100) < load;
     func_req.wr_valid = (rnd() % 100) < load;
     if (!Dual && func_req.rd_valid && func_req.wr_valid) begin
       if (rnd() % 2 == 0) func_req.rd_valid = 1'b0;
       else func_req.wr_valid = 1'b0;
     end
+  endtask
+
+  task automatic arm(int unsigned lane, logic [1:0] valid, int unsigned pos0, int unsigned pos1);
+    inject.lane = ECC_LANE_W'(lane);
+    inject.pos_valid = valid;
+    inject.pos[0] = ECC_POS_W'(pos0);
+    inject.pos[1] = ECC_POS_W'(pos1);
+    inject_armed = 1'b1;
   endtask
 
   task automatic func_write(int unsigned addr, logic [DataW-1:0] data, logic [MAX_BE_W-1:0] be);
@@ -433,6 +632,158 @@ module tb_amb_collar_port_harness
     return value;
   endfunction
 
+  // ECC CASES
+  task automatic expect_event(logic ue, int unsigned lane, logic [ECC_SYN_W-1:0] syndrome,
+                              int unsigned corrected_before, int unsigned uncorrectable_before,
+                              string what);
+    if (reads_corrected - corrected_before != (ue ? 0 : 1) ||
+        reads_uncorrectable - uncorrectable_before != (ue ? 1 : 0))
+      error($sformatf(
+            "%s: %0d corrected and %0d uncorrectable reads",
+            what,
+            reads_corrected - corrected_before,
+            reads_uncorrectable - uncorrectable_before
+            ));
+    if (last_event.ue != ue || int'(last_event.lane) != lane || last_event.syndrome != syndrome)
+      error($sformatf(
+            "%s: event ue %0d lane %0d syndrome %h, expected %0d %0d %h",
+            what,
+            last_event.ue,
+            last_event.lane,
+            last_event.syndrome,
+            ue,
+            lane,
+            syndrome
+            ));
+  endtask
+
+  // Another stored bit of the same lane
+  function automatic int unsigned other_bit(int unsigned index);
+    return index / LaneW * LaneW + (index % LaneW + 1 + rnd() % (LaneW - 1)) % LaneW;
+  endfunction
+
+  task automatic ecc_cases();
+    int unsigned addr;
+    int unsigned lane;
+    int unsigned pos;
+    int unsigned other;
+    int unsigned corrected_before;
+    int unsigned uncorrectable_before;
+    int unsigned taken_before;
+    logic [DataW-1:0] value;
+    logic [DataW-1:0] code;
+
+    @(negedge clk);
+    inject_armed = 1'b0;
+
+    // Write and read back: the macro holds the codeword, the read is clean
+    addr = rnd() % Words;
+    value = DataW'(rnd_wide());
+    code = encode(value[FuncW-1:0]);
+    corrected_before = reads_corrected;
+    uncorrectable_before = reads_uncorrectable;
+    func_write(addr, value, '1);
+    func_read(addr);
+    func_drain();
+    if (u_main.peek(phys_addr(addr)) [DataW-1:0] != code)
+      error("stored word is not the codeword of the written data");
+    if (reads_corrected != corrected_before || reads_uncorrectable != uncorrectable_before)
+      error("clean codeword read with an error flag");
+
+    // One stored bit inverted is corrected, with that bit's column as syndrome
+    pos = rnd() % DataW;
+    u_main.inject_stuck(phys_addr(addr), pos, !code[pos]);
+    ref_mem[addr][pos] = !code[pos];
+    corrected_before = reads_corrected;
+    uncorrectable_before = reads_uncorrectable;
+    func_read(addr);
+    func_drain();
+    expect_event(1'b0, pos / LaneW, code_column(pos % LaneW), corrected_before,
+                 uncorrectable_before, "one stored bit inverted");
+
+    // A second one in the same lane is uncorrectable
+    other = other_bit(pos);
+    u_main.inject_stuck(phys_addr(addr), other, !code[other]);
+    ref_mem[addr][other] = !code[other];
+    corrected_before = reads_corrected;
+    uncorrectable_before = reads_uncorrectable;
+    func_read(addr);
+    func_drain();
+    expect_event(1'b1, pos / LaneW, code_column(pos % LaneW) ^ code_column(other % LaneW),
+                 corrected_before, uncorrectable_before, "two stored bits of a lane inverted");
+    u_main.clear_faults();
+    ref_mem[addr] = u_main.peek(phys_addr(addr));
+
+    // A corrected low lane and an uncorrectable high lane report the high lane
+    if (Lanes > 1) begin
+      pos   = rnd() % LaneW;
+      other = (Lanes - 1) * LaneW + rnd() % LaneW;
+      u_main.inject_stuck(phys_addr(addr), pos, !code[pos]);
+      u_main.inject_stuck(phys_addr(addr), other, !code[other]);
+      other = other_bit(other);
+      u_main.inject_stuck(phys_addr(addr), other, !code[other]);
+      ref_mem[addr][DataW-1:0] = u_main.read_cell(phys_addr(addr)) [DataW-1:0];
+      uncorrectable_before = reads_uncorrectable;
+      func_read(addr);
+      func_drain();
+      if (reads_uncorrectable != uncorrectable_before + 1 || !last_event.ue ||
+          int'(last_event.lane) != Lanes - 1)
+        error("uncorrectable high lane not reported over a corrected low lane");
+      u_main.clear_faults();
+      ref_mem[addr] = u_main.peek(phys_addr(addr));
+    end
+
+    // Injection: a write without the armed lane leaves it armed, the next write of the lane
+    // takes it and stores the codeword with the position inverted
+    lane = Lanes - 1;
+    pos  = rnd() % LaneW;
+    @(negedge clk);
+    arm(lane, 2'b01, pos, 0);
+    taken_before = injections_taken;
+    if (Lanes > 1 && !SHAPE.whole_word) begin
+      func_write(addr, ~value, lane_bytes(1));
+      func_drain();
+      if (!inject_armed || injections_taken != taken_before)
+        error("injection taken by a write of another lane");
+    end
+    func_write(addr, value, '1);
+    func_drain();
+    if (inject_armed || injections_taken != taken_before + 1) error("injection not taken");
+    code = encode(value[FuncW-1:0]);
+    code[lane*LaneW+pos] = !code[lane*LaneW+pos];
+    if (u_main.peek(phys_addr(addr)) [DataW-1:0] != code)
+      error("injected write not stored with its position inverted");
+    corrected_before = reads_corrected;
+    uncorrectable_before = reads_uncorrectable;
+    func_read(addr);
+    func_drain();
+    expect_event(1'b0, lane, code_column(pos), corrected_before, uncorrectable_before,
+                 "one injected position");
+
+    // Two positions make the lane uncorrectable, two equal ones invert the bit once
+    other = other_bit(pos);
+    @(negedge clk);
+    arm(lane, 2'b11, pos, other);
+    func_write(addr, value, '1);
+    corrected_before = reads_corrected;
+    uncorrectable_before = reads_uncorrectable;
+    func_read(addr);
+    func_drain();
+    expect_event(1'b1, lane, code_column(pos) ^ code_column(other), corrected_before,
+                 uncorrectable_before, "two injected positions");
+
+    @(negedge clk);
+    arm(lane, 2'b11, other, other);
+    func_write(addr, value, '1);
+    corrected_before = reads_corrected;
+    uncorrectable_before = reads_uncorrectable;
+    func_read(addr);
+    func_drain();
+    expect_event(1'b0, lane, code_column(other), corrected_before, uncorrectable_before,
+                 "two equal injected positions");
+    if (injections_taken != taken_before + 3) error("injections taken not counted once each");
+  endtask
+
   // SEQUENCE
   initial begin
     int unsigned resolved_before;
@@ -444,6 +795,7 @@ module tb_amb_collar_port_harness
     int unsigned addr;
     int unsigned bit_index;
     logic [IoW-1:0] value;
+    logic [DataW-1:0] code;
 
     rng = SEED * 32'h2545_F491 + 1;
     done = 1'b0;
@@ -466,6 +818,11 @@ module tb_amb_collar_port_harness
     test_capture = 1'b1;
     fail_ready = 1'b1;
     func_req = '0;
+    inject = '0;
+    inject_armed = 1'b0;
+    reads_corrected = 0;
+    reads_uncorrectable = 0;
+    injections_taken = 0;
     for (int a = 0; a < int'(RawWords); a++) ref_mem[a] = '0;
 
     // Ready low in reset and until func_en
@@ -510,6 +867,9 @@ module tb_amb_collar_port_harness
         error($sformatf("word %0d not at physical %0d", addr, phys_addr(addr)));
     end
 
+    // ECC: stored codeword, corrected and uncorrectable reads, injection
+    if (Ecc) ecc_cases();
+
     // Test mode holds ready low and keeps functional requests off the macro
     main_rd = u_main.rd_count;
     main_wr = u_main.wr_count;
@@ -522,14 +882,21 @@ module tb_amb_collar_port_harness
       error("functional access reached the macro in test mode");
     if (func_reads_done != reads_before) error("functional read data in test mode");
 
-    // Raw writes over main and spare rows, back to back, then reads with compare
+    // Raw writes over main and spare rows, back to back, then reads with compare. An armed
+    // injection stays armed through test writes.
     resolved_before = resolved_count;
+    if (Ecc) arm(0, 2'b01, 0, 0);
     spare_rd = u_spare.rd_count;
     spare_wr = u_spare.wr_count;
     for (int a = 0; a < int'(RawWords); a++) test_write(a, pattern(a, 1));
     for (int a = 0; a < int'(RawWords); a++) test_read(a, pattern(a, 1), 1, 0);
     test_drain();
     expect_records(0, "fault-free raw reads");
+    if (Ecc) begin
+      if (!inject_armed) error("injection taken by a test write");
+      @(negedge clk);
+      inject_armed = 1'b0;
+    end
     if (resolved_count - resolved_before != RawWords)
       error($sformatf("%0d reads resolved, expected %0d", resolved_count - resolved_before, RawWords
             ));
@@ -681,13 +1048,12 @@ module tb_amb_collar_port_harness
       spare_row_addr[SpareRows-1] = MAX_ROW_W'(phys_row(addr));
       value = pattern(addr, 9);
       func_write(addr, value[DataW-1:0], '1);
-      ref_mem[addr][DataW-1:0] = value[DataW-1:0];
       func_read(addr);
       func_drain();
       if (u_spare.wr_count != spare_wr + 1) error("row-hit write missed the spare-row macro");
-      if (u_spare.peek((SpareRows - 1) * Mux + addr % Mux) [DataW-1:0] != value[DataW-1:0])
+      if (u_spare.peek((SpareRows - 1) * Mux + addr % Mux) [DataW-1:0] != encode(value[FuncW-1:0]))
         error("row-hit write not in the spare-row slot");
-      if (u_main.peek(phys_addr(addr)) [DataW-1:0] == value[DataW-1:0])
+      if (u_main.peek(phys_addr(addr)) [DataW-1:0] == encode(value[FuncW-1:0]))
         error("row-hit write reached the main array");
       spare_row_valid = '0;
       ref_mem[addr]   = u_main.peek(phys_addr(addr));
@@ -699,13 +1065,13 @@ module tb_amb_collar_port_harness
       @(negedge clk);
       for (int i = 0; i < int'(DataW); i++) io_rd_shift[i] = ShiftW'(i >= 3 ? 1 : 0);
       for (int p = 0; p < int'(IoW); p++) io_wr_shift[p] = ShiftW'(p >= 4 ? 1 : 0);
-      u_main.inject_stuck(phys_addr(addr), 3, !value[3]);
+      code = encode(value[FuncW-1:0]);
+      u_main.inject_stuck(phys_addr(addr), 3, !code[3]);
       func_write(addr, value[DataW-1:0], '1);
-      ref_mem[addr][DataW-1:0] = value[DataW-1:0];
       func_read(addr);
       func_drain();
       for (int i = 3; i < int'(DataW); i++) begin
-        if (u_main.peek(phys_addr(addr)) [i+1] != value[i]) error("shifted write not one IO up");
+        if (u_main.peek(phys_addr(addr)) [i+1] != code[i]) error("shifted write not one IO up");
       end
       @(negedge clk);
       io_rd_shift = '0;
@@ -722,9 +1088,7 @@ module tb_amb_collar_port_harness
       for (int i = 0; i < int'(IoW); i++) u_main.inject_stuck(phys_addr(addr), i, 1'b1);
       value = pattern(addr, 13);
       func_write(addr, value[DataW-1:0], '1);
-      func_write(addr, ~value[DataW-1:0], MAX_BE_W'(1));
-      value[7:0] = ~value[7:0];
-      ref_mem[addr][DataW-1:0] = value[DataW-1:0];
+      func_write(addr, ~value[DataW-1:0], Ecc ? lane_bytes(1) : MAX_BE_W'(1));
       func_read(addr);
       func_drain();
       @(negedge clk);
@@ -734,6 +1098,12 @@ module tb_amb_collar_port_harness
     end
 
     if (read_queue.size() != 0) error("functional reads outstanding at the end");
+    if (Ecc) begin
+      $display("%s: %0d corrected and %0d uncorrectable reads, %0d injections", NAME,
+               reads_corrected, reads_uncorrectable, injections_taken);
+      if (reads_corrected == 0 || reads_uncorrectable == 0 || injections_taken == 0)
+        error("random traffic left a class of ECC outcome unseen");
+    end
     $display("%s: %0d errors", NAME, errors);
     done = 1'b1;
   end

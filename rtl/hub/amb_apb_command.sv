@@ -61,7 +61,12 @@ module amb_apb_command
     output logic [15:0] online_rate,
     output logic [7:0] online_threshold,
     output logic [MAX_COLLARS-1:0] online_mask,
-    input logic online_active
+    input logic online_active,
+    // ECC
+    output logic [ECC_COUNT_W-1:0] ecc_ce_threshold,
+    output logic [MAX_COLLARS-1:0] ecc_capture,
+    output logic [MAX_COLLARS-1:0] ecc_inject_arm,
+    output amb_ecc_inject_t ecc_inject
 );
 
   localparam int unsigned NumCollars = int'(CFG.num_collars);
@@ -94,6 +99,31 @@ module amb_apb_command
     m = '0;
     for (int c = 0; c < int'(cfg.num_collars); c++) m[c] = 1'b1;
     return m;
+  endfunction
+
+  function automatic logic [MAX_COLLARS-1:0] ecc_collar_mask(input amb_cfg_t cfg);
+    logic [MAX_COLLARS-1:0] m;
+    m = '0;
+    for (int c = 0; c < int'(cfg.num_collars); c++) m[c] = shape_has_ecc(cfg.shape[c]);
+    return m;
+  endfunction
+
+  function automatic logic [MAX_COLLARS-1:0][ECC_LANE_W-1:0] ecc_lanes_table(input amb_cfg_t cfg);
+    logic [MAX_COLLARS-1:0][ECC_LANE_W-1:0] t;
+    t = '0;
+    for (int c = 0; c < int'(cfg.num_collars); c++) begin
+      if (shape_has_ecc(cfg.shape[c])) t[c] = ECC_LANE_W'(shape_lanes(cfg.shape[c]));
+    end
+    return t;
+  endfunction
+
+  function automatic logic [MAX_COLLARS-1:0][ECC_POS_W-1:0] ecc_lane_w_table(input amb_cfg_t cfg);
+    logic [MAX_COLLARS-1:0][ECC_POS_W-1:0] t;
+    t = '0;
+    for (int c = 0; c < int'(cfg.num_collars); c++) begin
+      if (shape_has_ecc(cfg.shape[c])) t[c] = ECC_POS_W'(shape_lane_w(cfg.shape[c]));
+    end
+    return t;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -199,6 +229,16 @@ module amb_apb_command
             default: decoded = REGION_NONE;
           endcase
         end
+        4'hF: begin
+          unique case (word)
+            REG_ECC_CE_THRESHOLD[15:2]: decoded = REGION_ECC_CE_THRESHOLD;
+            REG_ECC_CAPTURE[15:2]: decoded = REGION_ECC_CAPTURE;
+            REG_ECC_INJECT[15:2]: decoded = REGION_ECC_INJECT;
+            REG_ECC_VALID_LO[15:2]: decoded = REGION_ECC_VALID_LO;
+            REG_ECC_VALID_HI[15:2]: decoded = REGION_ECC_VALID_HI;
+            default: decoded = REGION_NONE;
+          endcase
+        end
         default: decoded = REGION_NONE;
       endcase
     end
@@ -209,6 +249,9 @@ module amb_apb_command
   localparam logic [MAX_COLLARS-1:0] CollarMask = collar_mask(CFG);
   localparam logic [15:0] OnlineRateReset = 16'd16;
   localparam logic [7:0] OnlineThresholdReset = 8'd4;
+  localparam logic [MAX_COLLARS-1:0] EccCollars = ecc_collar_mask(CFG);
+  localparam logic [MAX_COLLARS-1:0][ECC_LANE_W-1:0] EccLanes = ecc_lanes_table(CFG);
+  localparam logic [MAX_COLLARS-1:0][ECC_POS_W-1:0] EccLaneW = ecc_lane_w_table(CFG);
 
   // Decode
   logic [GROUP_ID_W-1:0] group_index;
@@ -224,6 +267,12 @@ module amb_apb_command
   logic repair_issue;
   logic repair_pulse;
   logic online_issue;
+  logic [COLLAR_ID_W-1:0] ecc_collar;
+  logic [ECC_LANE_W-1:0] ecc_lane;
+  logic [1:0] ecc_pos_valid;
+  logic [1:0][ECC_POS_W-1:0] ecc_pos;
+  logic ecc_target_legal;
+  logic ecc_inject_legal;
 
   // Write stage
   logic write_pending;
@@ -252,6 +301,18 @@ module amb_apb_command
   assign merged = (current & ~byte_mask) | (access_wdata & byte_mask);
   assign command = access_strobe[0] ? access_wdata[3:0] : CMD_NONE;
 
+  // ECC capture and injection targets
+  // The ECC mask has bits only for the build's collars, so it also rejects a collar beyond them.
+  assign ecc_collar = access_wdata[ECC_INJ_COLLAR+:COLLAR_ID_W];
+  assign ecc_lane = access_wdata[ECC_INJ_LANE+:ECC_LANE_W];
+  assign ecc_pos_valid = access_wdata[ECC_INJ_VALID+:2];
+  assign ecc_pos[0] = access_wdata[ECC_INJ_POS0+:ECC_POS_W];
+  assign ecc_pos[1] = access_wdata[ECC_INJ_POS1+:ECC_POS_W];
+  assign ecc_target_legal = (access_strobe == 4'hF) && EccCollars[ecc_collar];
+  assign ecc_inject_legal = ecc_target_legal && (ecc_lane < EccLanes[ecc_collar])
+      && (!ecc_pos_valid[0] || (ecc_pos[0] < EccLaneW[ecc_collar]))
+      && (!ecc_pos_valid[1] || (ecc_pos[1] < EccLaneW[ecc_collar]));
+
   // COMMAND PATH STATE
   // The command path is busy from an accepted RUN, KEYON, REPAIR_APPLY, FUSE_PROGRAM or FUSE_LOAD
   // until it ends. A running fuse operation, the power-up load included, also blocks the test and
@@ -273,6 +334,9 @@ module amb_apb_command
       REGION_TOGGLE_BUDGET, REGION_HAMMER_COUNT, REGION_PAUSE_CYCLES: write_legal = 1'b1;
       REGION_WALK_BASE: write_legal = 1'b1;
       REGION_ONLINE_CTRL, REGION_ONLINE_MASK_LO, REGION_ONLINE_MASK_HI: write_legal = 1'b1;
+      REGION_ECC_CE_THRESHOLD: write_legal = 1'b1;
+      REGION_ECC_CAPTURE: write_legal = ecc_target_legal;
+      REGION_ECC_INJECT: write_legal = ecc_inject_legal;
       REGION_GROUP_CFG: begin
         write_legal = group_valid && program_legal(merged[7:4]) &&
             ((merged[9:8] == MODE_RAW) || (merged[9:8] == MODE_REPAIRED));
@@ -371,6 +435,10 @@ module amb_apb_command
       repair_command_q <= 1'b0;
       online_start_q <= 1'b0;
       loading_q <= '1;
+      ecc_ce_threshold <= '0;
+      ecc_capture <= '0;
+      ecc_inject_arm <= '0;
+      ecc_inject <= '0;
     end else begin
       cmd_run <= 1'b0;
       cmd_abort <= 1'b0;
@@ -382,6 +450,8 @@ module amb_apb_command
       cmd_fuse_load <= 1'b0;
       cmd_online_start <= 1'b0;
       cmd_online_stop <= 1'b0;
+      ecc_capture <= '0;
+      ecc_inject_arm <= '0;
 
       // Held from the command pulse until the controller's busy has risen and fallen again
       repair_command_q <= repair_issue || (repair_command_q && (repair_pulse || fuse_busy));
@@ -413,6 +483,15 @@ module amb_apb_command
           REGION_ONLINE_MASK_LO: online_mask_shadow[31:0] <= write_data & CollarMask[31:0];
           REGION_ONLINE_MASK_HI: online_mask_shadow[63:32] <= write_data & CollarMask[63:32];
           REGION_FIFO_POP: fifo_pop <= 1'b1;
+          REGION_ECC_CE_THRESHOLD: ecc_ce_threshold <= write_data[ECC_COUNT_W-1:0];
+          REGION_ECC_CAPTURE: ecc_capture[write_data[ECC_INJ_COLLAR+:COLLAR_ID_W]] <= 1'b1;
+          REGION_ECC_INJECT: begin
+            ecc_inject_arm[write_data[ECC_INJ_COLLAR+:COLLAR_ID_W]] <= 1'b1;
+            ecc_inject.lane <= write_data[ECC_INJ_LANE+:ECC_LANE_W];
+            ecc_inject.pos_valid <= write_data[ECC_INJ_VALID+:2];
+            ecc_inject.pos[0] <= write_data[ECC_INJ_POS0+:ECC_POS_W];
+            ecc_inject.pos[1] <= write_data[ECC_INJ_POS1+:ECC_POS_W];
+          end
           REGION_CMD: begin
             unique case (write_command)
               CMD_RUN: begin
@@ -508,6 +587,18 @@ module amb_apb_command
 
   a_run_latches_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_run |-> run_cfg == $past(shadow));
+
+  a_ecc_single_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ecc_capture, ecc_inject_arm}));
+
+  a_ecc_pulse_to_ecc_collar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ecc_capture | ecc_inject_arm) & ~EccCollars) == '0);
+
+  a_ecc_command_full_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      perform && ((region == REGION_ECC_CAPTURE) || (region == REGION_ECC_INJECT))
+      |-> access_strobe == 4'hF);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

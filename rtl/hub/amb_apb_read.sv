@@ -78,7 +78,12 @@ module amb_apb_read
     input logic online_error,
     input logic [COLLAR_ID_W-1:0] online_first_collar,
     input logic [15:0] online_passes,
-    input logic evt_online_err
+    input logic evt_online_err,
+    // ECC
+    input logic [ECC_COUNT_W-1:0] ecc_ce_threshold,
+    input logic [MAX_COLLARS-1:0] ecc_valid,
+    input logic evt_ecc_ue,
+    input logic evt_ecc_ce
 );
 
   localparam logic [31:0] IdValue = 32'h414D_4201;
@@ -113,6 +118,7 @@ module amb_apb_read
       t[c][16:13] = cfg.shape[c].spare_words;
       t[c][18:17] = cfg.shape[c].bira;
       t[c][21:19] = cfg.shape[c].group;
+      t[c][24:22] = cfg.shape[c].ecc;
     end
     return t;
   endfunction
@@ -120,6 +126,8 @@ module amb_apb_read
 
   localparam logic [MAX_COLLARS-1:0][31:0] Shape0Table = shape0_table(CFG);
   localparam logic [MAX_COLLARS-1:0][31:0] Shape1Table = shape1_table(CFG);
+  localparam logic [MAX_COLLARS-1:0] BuildCollars = (NumCollars >= MAX_COLLARS) ? '1 :
+      MAX_COLLARS'((65'd1 << NumCollars) - 65'd1);
   localparam logic [31:0] BuildInfo = {
     5'd0, CFG.link_stages, CFG.fifo_depth, CFG.num_groups, CFG.num_slots, 1'b0, CFG.num_collars
   };
@@ -264,7 +272,11 @@ module amb_apb_read
         current[31] = fuse_verify_valid;
         current[FUSE_ADDR_W-1:0] = fuse_verify_addr;
       end
+      REGION_ECC_CE_THRESHOLD: current = 32'(ecc_ce_threshold);
+      REGION_ECC_VALID_LO: current = ecc_valid[31:0] & BuildCollars[31:0];
+      REGION_ECC_VALID_HI: current = ecc_valid[63:32] & BuildCollars[63:32];
       REGION_CMD, REGION_FIFO_POP, REGION_COLLAR_WINDOW, REGION_COLLAR_COUNT: current = '0;
+      REGION_ECC_CAPTURE, REGION_ECC_INJECT: current = '0;
       default: mapped = 1'b0;
     endcase
   end
@@ -288,6 +300,8 @@ module amb_apb_read
       .online_active   (online_active),
       .evt_online_err  (evt_online_err),
       .evt_fuse_err    (evt_fuse_err),
+      .evt_ecc_ue      (evt_ecc_ue),
+      .evt_ecc_ce      (evt_ecc_ce),
       .int_clear       (int_clear),
       .int_enable_write(int_enable_write),
       .int_enable_data (int_enable_data),

@@ -99,7 +99,15 @@ module amb_apb_regs
     input logic online_error,
     input logic [COLLAR_ID_W-1:0] online_first_collar,
     input logic [15:0] online_passes,
-    input logic evt_online_err
+    input logic evt_online_err,
+    // ECC
+    output logic [ECC_COUNT_W-1:0] ecc_ce_threshold,
+    output logic [MAX_COLLARS-1:0] ecc_capture,
+    output logic [MAX_COLLARS-1:0] ecc_inject_arm,
+    output amb_ecc_inject_t ecc_inject,
+    input logic [MAX_COLLARS-1:0] ecc_valid,
+    input logic evt_ecc_ue,
+    input logic evt_ecc_ce
 );
 
   // Access under decode
@@ -232,7 +240,11 @@ module amb_apb_regs
       .online_rate(online_rate),
       .online_threshold(online_threshold),
       .online_mask(online_mask),
-      .online_active(online_active)
+      .online_active(online_active),
+      .ecc_ce_threshold(ecc_ce_threshold),
+      .ecc_capture(ecc_capture),
+      .ecc_inject_arm(ecc_inject_arm),
+      .ecc_inject(ecc_inject)
   );
 
   // READ PATH AND STATUS
@@ -303,7 +315,11 @@ module amb_apb_regs
       .online_error(online_error),
       .online_first_collar(online_first_collar),
       .online_passes(online_passes),
-      .evt_online_err(evt_online_err)
+      .evt_online_err(evt_online_err),
+      .ecc_ce_threshold(ecc_ce_threshold),
+      .ecc_valid(ecc_valid),
+      .evt_ecc_ue(evt_ecc_ue),
+      .evt_ecc_ce(evt_ecc_ce)
   );
 
   // ASSERTIONS

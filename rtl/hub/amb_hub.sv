@@ -186,6 +186,13 @@ module amb_hub
   logic [COLLAR_ID_W-1:0] online_first_collar;
   logic [15:0] online_passes;
   logic evt_online_err;
+  logic [ECC_COUNT_W-1:0] ecc_ce_threshold;
+  logic [MAX_COLLARS-1:0] ecc_capture;
+  logic [MAX_COLLARS-1:0] ecc_inject_arm;
+  amb_ecc_inject_t ecc_inject;
+  logic [MAX_COLLARS-1:0] ecc_valid;
+  logic evt_ecc_ue;
+  logic evt_ecc_ce;
 
   amb_apb_regs #(
       .CFG(CFG)
@@ -275,7 +282,14 @@ module amb_hub
       .online_error         (online_error),
       .online_first_collar  (online_first_collar),
       .online_passes        (online_passes),
-      .evt_online_err       (evt_online_err)
+      .evt_online_err       (evt_online_err),
+      .ecc_ce_threshold     (ecc_ce_threshold),
+      .ecc_capture          (ecc_capture),
+      .ecc_inject_arm       (ecc_inject_arm),
+      .ecc_inject           (ecc_inject),
+      .ecc_valid            (ecc_valid),
+      .evt_ecc_ue           (evt_ecc_ue),
+      .evt_ecc_ce           (evt_ecc_ce)
   );
 
   // SCHEDULER
@@ -424,6 +438,24 @@ module amb_hub
     end
   end
 
+  // ECC REPORTS
+  // Valid levels and error pulses of every collar, one register stage before the register file
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ecc_valid  <= '0;
+      evt_ecc_ue <= 1'b0;
+      evt_ecc_ce <= 1'b0;
+    end else begin
+      evt_ecc_ue <= 1'b0;
+      evt_ecc_ce <= 1'b0;
+      for (int i = 0; i < N; i++) begin
+        ecc_valid[i] <= rsp[i].ecc_valid;
+        if (rsp[i].ecc_ue) evt_ecc_ue <= 1'b1;
+        if (rsp[i].ecc_ce) evt_ecc_ce <= 1'b1;
+      end
+    end
+  end
+
   // ONLINE TEST
   localparam logic [MAX_COLLARS-1:0] BuildCollars = MAX_COLLARS'((65'd1 << N) - 65'd1);
 
@@ -502,6 +534,10 @@ module amb_hub
       cmd[i].chain_apply = chain_apply;
       cmd[i].reg_rd_valid = window_issue && (int'(window_collar) == i);
       cmd[i].reg_rd_addr = window_addr;
+      cmd[i].ecc_capture = ecc_capture[i];
+      cmd[i].ecc_inject_arm = ecc_inject_arm[i];
+      cmd[i].ecc_inject = ecc_inject;
+      cmd[i].ecc_ce_threshold = ecc_ce_threshold;
     end
   end
 
@@ -567,6 +603,15 @@ module amb_hub
       (|online_collar_en) |-> !keyon_active && !sched_busy);
   a_fuse_request_known :
   assert property (@(posedge clk) disable iff (!core_rst_n) !$isunknown(fuse_req_valid));
+  a_ecc_commands_in_build :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      ((ecc_capture | ecc_inject_arm) & ~BuildCollars) == '0);
+  // A window read leaves for the collar at least three cycles after a capture or an arm that an
+  // earlier access wrote, and both take the same link stages, so the collar sees them in order.
+  a_ecc_command_apart_from_window :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      (ecc_capture != '0) || (ecc_inject_arm != '0) |-> !window_issue ##1 !window_issue ##1
+      !window_issue);
   a_keyon_waits_for_fuse :
   assert property (@(posedge clk) disable iff (!core_rst_n) !fuse_done |-> !keyon_active);
 

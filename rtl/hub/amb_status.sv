@@ -20,6 +20,8 @@ module amb_status
     input  logic                               online_active,
     input  logic                               evt_online_err,
     input  logic                               evt_fuse_err,
+    input  logic                               evt_ecc_ue,
+    input  logic                               evt_ecc_ce,
     // Register writes
     input  logic            [       INT_W-1:0] int_clear,
     input  logic                               int_enable_write,
@@ -70,6 +72,8 @@ module amb_status
     int_set[INT_ONLINE_ERR] = evt_online_err;
     int_set[INT_FUSE_ERR] = evt_fuse_err;
     int_set[INT_OVERFLOW] = evt_overflow;
+    int_set[INT_ECC_UE] = evt_ecc_ue;
+    int_set[INT_ECC_CE] = evt_ecc_ce;
     err_event = '0;
     err_event[ERR_OVER_BUDGET] = evt_over_budget;
   end

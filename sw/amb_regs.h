@@ -42,6 +42,11 @@
 #define AMB_REG_FUSE_STATUS        0x0E00u
 #define AMB_REG_FUSE_CYCLES        0x0E04u
 #define AMB_REG_FUSE_VERIFY        0x0E08u
+#define AMB_REG_ECC_CE_THRESHOLD   0x0F00u
+#define AMB_REG_ECC_CAPTURE        0x0F04u
+#define AMB_REG_ECC_INJECT         0x0F08u
+#define AMB_REG_ECC_VALID_LO       0x0F0Cu
+#define AMB_REG_ECC_VALID_HI       0x0F10u
 #define AMB_REG_COLLAR_WINDOW(c, r) (0x4000u + 0x100u * (unsigned)(c) + 4u * (unsigned)(r))
 #define AMB_REG_COLLAR_COUNT(c, r) (0x8000u + 0x200u * (unsigned)(c) + 4u * (unsigned)(r))
 
@@ -111,7 +116,9 @@
 #define AMB_INT_ONLINE_ERR         (1u << 3)
 #define AMB_INT_FUSE_ERR           (1u << 4)
 #define AMB_INT_OVERFLOW           (1u << 5)
-#define AMB_INT_ALL                0x3Fu
+#define AMB_INT_ECC_UE             (1u << 6)
+#define AMB_INT_ECC_CE             (1u << 7)
+#define AMB_INT_ALL                0xFFu
 
 /* ERR_STATUS */
 #define AMB_ERR_APB_CMD_REJECTED   (1u << 0)
@@ -191,11 +198,20 @@
 #define AMB_SHAPE1_BIRA_W          2u
 #define AMB_SHAPE1_GROUP_POS       19u
 #define AMB_SHAPE1_GROUP_W         3u
+#define AMB_SHAPE1_ECC_POS         22u
+#define AMB_SHAPE1_ECC_W           3u
 
 #define AMB_BIRA_NONE              0u
 #define AMB_BIRA_ESP               1u
 #define AMB_BIRA_RM                2u
 #define AMB_BIRA_WORD              3u
+
+/* SHAPE1 ECC field: SECDED lane width */
+#define AMB_ECC_NONE               0u
+#define AMB_ECC_D16                1u
+#define AMB_ECC_D32                2u
+#define AMB_ECC_D64                3u
+#define AMB_ECC_D128               4u
 
 /* FIFO_STATUS */
 #define AMB_FIFO_STATUS_COUNT_POS  0u
@@ -316,6 +332,24 @@
 #define AMB_FUSE_CRC_INIT          0xFFFFFFFFu
 #define AMB_FUSE_CRC_XOR_OUT       0xFFFFFFFFu
 
+/* ECC_CE_THRESHOLD: corrected count that raises ECC_CE, 0 never */
+#define AMB_ECC_CE_THRESHOLD_W     16u
+
+/* ECC_CAPTURE and ECC_INJECT, written with all four byte strobes */
+#define AMB_ECC_COLLAR_POS         0u
+#define AMB_ECC_COLLAR_W           6u
+#define AMB_ECC_INJ_LANE_POS       6u
+#define AMB_ECC_INJ_LANE_W         3u
+#define AMB_ECC_INJ_POS0_VALID     (1u << 9)
+#define AMB_ECC_INJ_POS1_VALID     (1u << 10)
+#define AMB_ECC_INJ_POS0_POS       16u
+#define AMB_ECC_INJ_POS1_POS       24u
+#define AMB_ECC_INJ_POS_W          8u
+
+/* ECC_VALID_LO bit c for collars 0 to 31, ECC_VALID_HI bit c - 32 for collars 32 to 63 */
+#define AMB_ECC_VALID_REG(c)       ((unsigned)(c) < 32u ? AMB_REG_ECC_VALID_LO : AMB_REG_ECC_VALID_HI)
+#define AMB_ECC_VALID_BIT(c)       (1u << ((unsigned)(c) % 32u))
+
 /* Collar window words */
 #define AMB_COLLAR_STATE           0u
 #define AMB_COLLAR_FAIL_COUNT      1u
@@ -334,6 +368,13 @@
 #define AMB_COLLAR_ONLINE_ERROR    41u
 #define AMB_COLLAR_ONLINE_EXP      42u
 #define AMB_COLLAR_ONLINE_OBS      43u
+#define AMB_COLLAR_ECC_STATE       48u
+#define AMB_COLLAR_ECC_FUNC_REC    49u
+#define AMB_COLLAR_ECC_FUNC_ADDR   50u
+#define AMB_COLLAR_ECC_FUNC_COUNT  51u
+#define AMB_COLLAR_ECC_ONLINE_REC  52u
+#define AMB_COLLAR_ECC_ONLINE_ADDR 53u
+#define AMB_COLLAR_ECC_ONLINE_COUNT 54u
 
 /* Collar count words */
 #define AMB_COUNT_STATUS           0u
@@ -392,10 +433,35 @@
 /* ONLINE_STATE and ONLINE_ERROR */
 #define AMB_COLLAR_ONLINE_BUSY         (1u << 0)
 #define AMB_COLLAR_ONLINE_ERR          (1u << 1)
+#define AMB_COLLAR_ONLINE_ECC_ERR      (1u << 2)
 #define AMB_COLLAR_ONLINE_PASSES_POS   16u
 #define AMB_COLLAR_ONLINE_PASSES_W     16u
 #define AMB_COLLAR_ONLINE_ERROR_VALID  (1u << 31)
 #define AMB_COLLAR_ONLINE_ERROR_ADDR_W 17u
+
+/* ECC_STATE */
+#define AMB_ECC_STATE_FUNC_VALID       (1u << 0)
+#define AMB_ECC_STATE_ONLINE_VALID     (1u << 1)
+#define AMB_ECC_STATE_ARMED            (1u << 2)
+#define AMB_ECC_STATE_TAKEN            (1u << 3)
+#define AMB_ECC_STATE_ECC_POS          4u
+#define AMB_ECC_STATE_ECC_W            3u
+
+/* ECC_FUNC_REC and ECC_ONLINE_REC: snapshot of the record */
+#define AMB_ECC_REC_VALID              (1u << 31)
+#define AMB_ECC_REC_UE                 (1u << 30)
+#define AMB_ECC_REC_OVERFLOW           (1u << 29)
+#define AMB_ECC_REC_LANE_POS           16u
+#define AMB_ECC_REC_LANE_W             3u
+#define AMB_ECC_REC_SYNDROME_POS       0u
+#define AMB_ECC_REC_SYNDROME_W         9u
+
+/* ECC_FUNC_ADDR and ECC_ONLINE_ADDR; ECC_FUNC_COUNT and ECC_ONLINE_COUNT, saturating */
+#define AMB_ECC_ADDR_W                 16u
+#define AMB_ECC_COUNT_CE_POS           0u
+#define AMB_ECC_COUNT_UE_POS           16u
+#define AMB_ECC_COUNT_W                16u
+#define AMB_ECC_COUNT_MAX              0xFFFFu
 
 /* TAP instructions and data registers */
 #define AMB_IR_W                   4u
@@ -416,6 +482,7 @@
 #define AMB_TAP_OUT_LOST           (1ull << 3)
 #define AMB_TAP_OUT_RDATA_POS      18u
 #define AMB_TAP_STATUS_INT_POS     16u
+#define AMB_TAP_STATUS_INT_W       8u
 #define AMB_TAP_STATUS_CORE_UP     (1u << 31)
 
 #endif

@@ -131,6 +131,15 @@ module tb_access
   logic [15:0] online_passes = '0;
   logic evt_online_err = 1'b0;
 
+  // ECC side
+  logic [ECC_COUNT_W-1:0] ecc_ce_threshold;
+  logic [MAX_COLLARS-1:0] ecc_capture;
+  logic [MAX_COLLARS-1:0] ecc_inject_arm;
+  amb_ecc_inject_t ecc_inject;
+  logic [MAX_COLLARS-1:0] ecc_valid = '0;
+  logic evt_ecc_ue = 1'b0;
+  logic evt_ecc_ce = 1'b0;
+
   int errors = 0;
   int checks = 0;
 
@@ -294,7 +303,14 @@ module tb_access
       .online_error         (online_error),
       .online_first_collar  (online_first_collar),
       .online_passes        (online_passes),
-      .evt_online_err       (evt_online_err)
+      .evt_online_err       (evt_online_err),
+      .ecc_ce_threshold     (ecc_ce_threshold),
+      .ecc_capture          (ecc_capture),
+      .ecc_inject_arm       (ecc_inject_arm),
+      .ecc_inject           (ecc_inject),
+      .ecc_valid            (ecc_valid),
+      .evt_ecc_ue           (evt_ecc_ue),
+      .evt_ecc_ce           (evt_ecc_ce)
   );
 
   // SCHEDULER STUB
@@ -556,6 +572,44 @@ module tb_access
     end
   end
 
+  // ECC COMMAND MONITOR
+  // Cycles count rising edges. Every capture and arm pulse of the register file is logged with
+  // its cycle, sampled at the falling edge.
+  typedef struct packed {
+    logic inject;
+    logic [MAX_COLLARS-1:0] collars;
+    amb_ecc_inject_t value;
+    longint cycle;
+  } ecc_pulse_t;
+
+  longint cycle_count = 0;
+  longint last_access_cycle = 0;
+  longint threshold_change_cycle = 0;
+  longint last_ecc_cycle = -100;
+  longint last_window_cycle = -100;
+  int ecc_window_gap_errors = 0;
+  logic [ECC_COUNT_W-1:0] threshold_before = '0;
+  ecc_pulse_t ecc_pulses[$];
+
+  always @(posedge clk) cycle_count++;
+
+  always @(negedge clk) begin
+    if (core_rst_n) begin
+      if (ecc_capture != '0) ecc_pulses.push_back('{1'b0, ecc_capture, ecc_inject, cycle_count});
+      if (ecc_inject_arm != '0)
+        ecc_pulses.push_back('{1'b1, ecc_inject_arm, ecc_inject, cycle_count});
+      if ((ecc_capture != '0) || (ecc_inject_arm != '0)) last_ecc_cycle = cycle_count;
+      // The hub sends a window read one cycle after the request, so a request in the cycle
+      // after a capture would leave with it.
+      if (coll_rd_req) begin
+        last_window_cycle = cycle_count;
+        if (cycle_count - last_ecc_cycle < 2) ecc_window_gap_errors++;
+      end
+      if (ecc_ce_threshold !== threshold_before) threshold_change_cycle = cycle_count;
+      threshold_before = ecc_ce_threshold;
+    end
+  end
+
   // TAP ACCESS MONITOR
   // Every access the bridge hands to the register file, with its payload
   typedef struct packed {
@@ -612,6 +666,7 @@ module tb_access
     pstrb = write ? strobe : 4'h0;
     @(negedge clk);
     penable = 1'b1;
+    last_access_cycle = cycle_count;
     last_waits = 0;
     while (!pready) begin
       @(negedge clk);
@@ -841,6 +896,7 @@ module tb_access
     v[16:13] = CFG.shape[c].spare_words;
     v[18:17] = CFG.shape[c].bira;
     v[21:19] = CFG.shape[c].group;
+    v[24:22] = CFG.shape[c].ecc;
     return v;
   endfunction
 
@@ -1482,7 +1538,7 @@ module tb_access
     apb_read(REG_INT_STATUS, int_value);
     tap_select(IR_STATUS);
     tap_shift_dr(32, 64'h0, value);
-    check_value(value[31:0], {1'b1, 9'd0, int_value[5:0], status_value[15:0]}, "STATUS DR");
+    check_value(value[31:0], {1'b1, 7'd0, int_value[7:0], status_value[15:0]}, "STATUS DR");
     check_value(32'(status_value[ST_FUSE_STATE+:2]), 32'(FUSE_BLANK), "fuse state in STATUS");
     tap_logic_reset();
     tap_shift_dr(32, 64'h0, value);
@@ -1790,14 +1846,18 @@ module tb_access
     rst_n = 1'b1;
     poll_answer(value);
     if (later_edges < 2) begin
-      check(value[CapReady] && value[CapLost] && !value[CapError] && value[49:18] == '0,
-            $sformatf("reset %0d edges after the answer reached TCK: capture %h rdata %h, expected lost",
-                      later_edges, value[3:0], value[49:18]));
+      check(value[CapReady] && value[CapLost] && !value[CapError] && value[49:18] == '0, $sformatf(
+            "reset %0d edges after the answer reached TCK: capture %h rdata %h, expected lost",
+            later_edges,
+            value[3:0],
+            value[49:18]
+            ));
     end else begin
-      check(value[CapReady] && !value[CapLost] && !value[CapError]
+      check(
+          value[CapReady] && !value[CapLost] && !value[CapError]
             && value[49:18] == (write ? 32'h0 : IdValue),
-            $sformatf("answer taken before the reset: capture %h rdata %h", value[3:0],
-                      value[49:18]));
+          $sformatf("answer taken before the reset: capture %h rdata %h", value[3:0], value[49:18]
+          ));
     end
     tap_poll(value);
     check(value[3:0] == 4'h0, $sformatf("second capture after the answer reset %h", value[3:0]));
@@ -1833,9 +1893,8 @@ module tb_access
     tap_idle(3);
     rst_n = 1'b1;
     poll_answer(value);
-    check(value[CapReady] && value[CapLost] && !value[CapError] && value[49:18] == '0,
-          $sformatf("second reset on the lost answer: capture %h rdata %h", value[3:0],
-                    value[49:18]));
+    check(value[CapReady] && value[CapLost] && !value[CapError] && value[49:18] == '0, $sformatf(
+          "second reset on the lost answer: capture %h rdata %h", value[3:0], value[49:18]));
     tap_poll(value);
     check(value[3:0] == 4'h0, $sformatf("second capture after two resets %h", value[3:0]));
   endtask
@@ -2362,6 +2421,437 @@ module tb_access
     run_length = 40;
   endtask
 
+  // ECC REGISTERS
+  // Lane geometry of the ECC field, from the interface specification
+  function automatic int lane_data_bits(input amb_ecc_e ecc);
+    case (ecc)
+      ECC_D16:  return 16;
+      ECC_D32:  return 32;
+      ECC_D64:  return 64;
+      ECC_D128: return 128;
+      default:  return 0;
+    endcase
+  endfunction
+
+  function automatic int lane_check_bits(input amb_ecc_e ecc);
+    case (ecc)
+      ECC_D16:  return 6;
+      ECC_D32:  return 7;
+      ECC_D64:  return 8;
+      ECC_D128: return 9;
+      default:  return 0;
+    endcase
+  endfunction
+
+  function automatic logic collar_has_ecc(input int c);
+    return (c < int'(NumCollars)) && (lane_data_bits(CFG.shape[c].ecc) != 0);
+  endfunction
+
+  function automatic int lane_bits(input int c);
+    return lane_data_bits(CFG.shape[c].ecc) + lane_check_bits(CFG.shape[c].ecc);
+  endfunction
+
+  function automatic int lane_count(input int c);
+    return int'(CFG.shape[c].data_bits) / lane_bits(c);
+  endfunction
+
+  // ECC_INJECT: [5:0] collar, [8:6] lane, [10:9] position valid, [23:16] and [31:24] positions
+  function automatic logic [31:0] inject_word(
+      input int collar, input int lane, input logic [1:0] valid, input int pos0, input int pos1);
+    return {8'(pos1), 8'(pos0), 5'd0, valid, 3'(lane), 6'(collar)};
+  endfunction
+
+  function automatic amb_ecc_inject_t inject_fields(input logic [31:0] data);
+    amb_ecc_inject_t v;
+    v.lane = data[8:6];
+    v.pos_valid = data[10:9];
+    v.pos[0] = data[23:16];
+    v.pos[1] = data[31:24];
+    return v;
+  endfunction
+
+  // A legal ECC_CAPTURE or ECC_INJECT write sends one pulse to its collar alone, which reaches the
+  // collar over the build's link stages within 8 cycles of the access phase (the hub adds no
+  // register between the register file and the link). An illegal one answers pslverr, sets
+  // ERR_ILLEGAL_WRITE and sends nothing.
+  task automatic ecc_command(input logic inject, input logic [31:0] data, input logic [3:0] strobe,
+                             input logic legal, input string what);
+    int pulses_before;
+    longint access_cycle;
+    longint arrival;
+    ecc_pulse_t pulse;
+    amb_ecc_inject_t held;
+    logic [MAX_COLLARS-1:0] target;
+    held = ecc_inject;
+    pulses_before = ecc_pulses.size();
+    apb_write(inject ? REG_ECC_INJECT : REG_ECC_CAPTURE, data, !legal, strobe);
+    access_cycle = last_access_cycle;
+    wait_clk(8);
+    target = '0;
+    target[data[5:0]] = 1'b1;
+    if (legal) begin
+      check(ecc_pulses.size() == pulses_before + 1, $sformatf(
+            "%s: %0d pulses, expected one", what, ecc_pulses.size() - pulses_before));
+      if (ecc_pulses.size() == pulses_before + 1) begin
+        pulse   = ecc_pulses[pulses_before];
+        arrival = pulse.cycle - access_cycle + longint'(CFG.link_stages);
+        check(pulse.inject == inject, {what, ": pulse kind"});
+        check(pulse.collars == target, $sformatf(
+              "%s: pulse to collars %h, expected %h", what, pulse.collars, target));
+        check(arrival <= 8, $sformatf(
+              "%s: reaches the collar %0d cycles after the access phase", what, arrival));
+        if (inject) check(pulse.value == inject_fields(data), {what, ": injection fields"});
+      end
+      apb_expect(REG_ERR_STATUS, 32'd0, {what, ": no error bit"});
+    end else begin
+      check(ecc_pulses.size() == pulses_before, $sformatf(
+            "%s: %0d pulses, expected none", what, ecc_pulses.size() - pulses_before));
+      check(ecc_inject == held, {what, ": injection fields unchanged"});
+      apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, {what, ": ERR_ILLEGAL_WRITE"});
+      apb_write(REG_ERR_STATUS, 32'hF);
+    end
+  endtask
+
+  // ECC_CAPTURE and, with psel held, a collar window read in the next setup phase
+  task automatic capture_then_window(input int collar, input int word, output logic [31:0] rdata);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = REG_ECC_CAPTURE;
+    pwdata = 32'(collar);
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    last_access_cycle = cycle_count;
+    while (!pready) @(negedge clk);
+    check(!pslverr, "capture pulses_before the window read");
+    @(negedge clk);
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = REG_COLLAR_WINDOW + 16'(16'h0100 * collar) + 16'(4 * word);
+    pstrb   = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    last_waits = 0;
+    while (!pready && last_waits < 2000) begin
+      @(negedge clk);
+      last_waits++;
+    end
+    check(pready && !pslverr, "window read after the capture");
+    rdata = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic test_ecc_registers();
+    logic [31:0] value;
+    logic [63:0] captured;
+    logic [MAX_COLLARS-1:0] present;
+    logic [MAX_COLLARS-1:0] pattern;
+    longint access_cycle;
+    int first_ecc;
+    int first_plain;
+    int lanes;
+    int width;
+    int pulses_before;
+    int polls;
+    int shape_ecc[];
+    $display("-- ECC registers");
+    present = build_collars();
+    first_ecc = -1;
+    first_plain = -1;
+    for (int c = int'(NumCollars) - 1; c >= 0; c--) begin
+      if (collar_has_ecc(c)) first_ecc = c;
+      else first_plain = c;
+    end
+
+    // Reset values and the page around the registers
+    apb_expect(REG_ECC_CE_THRESHOLD, 32'd0, "ECC_CE_THRESHOLD at reset");
+    check(ecc_ce_threshold == '0, "threshold to the collars at reset");
+    apb_expect(REG_ECC_CAPTURE, 32'd0, "ECC_CAPTURE reads 0");
+    apb_expect(REG_ECC_INJECT, 32'd0, "ECC_INJECT reads 0");
+    apb_expect(REG_ECC_VALID_LO, 32'd0, "ECC_VALID_LO at reset");
+    apb_expect(REG_ECC_VALID_HI, 32'd0, "ECC_VALID_HI at reset");
+    apb_read(16'h0F14, value, 1'b1);
+    apb_read(16'h0FFC, value, 1'b1);
+    apb_write(16'h0F14, 32'h1, 1'b1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "write beside the ECC registers");
+    apb_write(REG_ERR_STATUS, 32'hF);
+
+    // Threshold: byte strobes, bits 31:16 ignored, broadcast within 8 cycles
+    apb_write(REG_ECC_CE_THRESHOLD, 32'hFFFF_1234);
+    access_cycle = last_access_cycle;
+    apb_expect(REG_ECC_CE_THRESHOLD, 32'h1234, "ECC_CE_THRESHOLD keeps bits 15:0");
+    check(ecc_ce_threshold == 16'h1234, "threshold to the collars");
+    check(threshold_change_cycle - access_cycle + longint'(CFG.link_stages) <= 8, $sformatf(
+          "threshold reaches the collars %0d cycles after the access phase",
+          threshold_change_cycle - access_cycle + longint'(CFG.link_stages)
+          ));
+    apb_write(REG_ECC_CE_THRESHOLD, 32'h0000_AB00, 1'b0, 4'b0010);
+    apb_expect(REG_ECC_CE_THRESHOLD, 32'hAB34, "ECC_CE_THRESHOLD strobe byte 1");
+    apb_write(REG_ECC_CE_THRESHOLD, 32'h0000_11CD, 1'b0, 4'b0001);
+    apb_expect(REG_ECC_CE_THRESHOLD, 32'hABCD, "ECC_CE_THRESHOLD strobe byte 0");
+    apb_write(REG_ECC_CE_THRESHOLD, 32'h5678_0000, 1'b0, 4'b1100);
+    apb_write(REG_ECC_CE_THRESHOLD, 32'h0000_0000, 1'b0, 4'b0000);
+    apb_expect(REG_ECC_CE_THRESHOLD, 32'hABCD, "ECC_CE_THRESHOLD upper bytes and no strobe");
+    check(ecc_ce_threshold == 16'hABCD, "threshold to the collars after partial writes");
+    tap_select(IR_REG_ACCESS);
+    tap_write_expect(REG_ECC_CE_THRESHOLD, 32'h0000_0042, 1'b0, "TAP write of ECC_CE_THRESHOLD");
+    tap_read_expect(REG_ECC_CE_THRESHOLD, 32'h42, "TAP read of ECC_CE_THRESHOLD");
+    check(ecc_ce_threshold == 16'h42, "threshold from the TAP");
+    apb_expect(REG_ERR_STATUS, 32'd0, "threshold writes are legal");
+
+    // Capture of every collar of the build and beyond it
+    for (int c = 0; c < int'(NumCollars); c++) begin
+      ecc_command(1'b0, 32'(c), 4'hF, collar_has_ecc(c), $sformatf("ECC_CAPTURE collar %0d", c));
+    end
+    if (NumCollars < MAX_COLLARS) begin
+      ecc_command(1'b0, 32'(NumCollars), 4'hF, 1'b0, "ECC_CAPTURE first collar beyond the build");
+      ecc_command(1'b0, 32'd63, 4'hF, 1'b0, "ECC_CAPTURE collar 63 beyond the build");
+    end
+    if (first_ecc >= 0) begin
+      ecc_command(1'b0, 32'hFFFF_FFC0 | 32'(first_ecc), 4'hF, 1'b1,
+                  "ECC_CAPTURE ignores bits 31:6");
+      ecc_command(1'b0, 32'(first_ecc), 4'b0111, 1'b0, "ECC_CAPTURE strobes 0111");
+      ecc_command(1'b0, 32'(first_ecc), 4'b1110, 1'b0, "ECC_CAPTURE strobes 1110");
+      ecc_command(1'b0, 32'(first_ecc), 4'b0001, 1'b0, "ECC_CAPTURE strobes 0001");
+      ecc_command(1'b0, 32'(first_ecc), 4'b0000, 1'b0, "ECC_CAPTURE without strobes");
+    end
+
+    // Injection: lane and position limits of every ECC collar
+    for (int c = 0; c < int'(NumCollars); c++) begin
+      if (!collar_has_ecc(c)) begin
+        ecc_command(1'b1, inject_word(c, 0, 2'b01, 0, 0), 4'hF, 1'b0, $sformatf(
+                    "ECC_INJECT collar %0d without ECC", c));
+        continue;
+      end
+      lanes = lane_count(c);
+      width = lane_bits(c);
+      ecc_command(1'b1, inject_word(c, lanes - 1, 2'b11, width - 1, 0), 4'hF, 1'b1, $sformatf(
+                  "ECC_INJECT collar %0d last lane, last and first positions", c));
+      ecc_command(1'b1, inject_word(c, 0, 2'b01, width - 1, 255), 4'hF, 1'b1, $sformatf(
+                  "ECC_INJECT collar %0d position 1 not valid", c));
+      ecc_command(1'b1, inject_word(c, 0, 2'b10, 255, width - 1), 4'hF, 1'b1, $sformatf(
+                  "ECC_INJECT collar %0d position 0 not valid", c));
+      ecc_command(1'b1, inject_word(c, 0, 2'b11, 3, 3), 4'hF, 1'b1, $sformatf(
+                  "ECC_INJECT collar %0d equal positions", c));
+      ecc_command(1'b1, inject_word(c, lanes - 1, 2'b00, 255, 255), 4'hF, 1'b1, $sformatf(
+                  "ECC_INJECT collar %0d disarm", c));
+      ecc_command(1'b1, inject_word(c, lanes, 2'b01, 0, 0), 4'hF, 1'b0, $sformatf(
+                  "ECC_INJECT collar %0d lane count", c));
+      ecc_command(1'b1, inject_word(c, 7, 2'b00, 0, 0), 4'hF, 1'b0, $sformatf(
+                  "ECC_INJECT collar %0d lane 7", c));
+      ecc_command(1'b1, inject_word(c, 0, 2'b01, width, 0), 4'hF, 1'b0, $sformatf(
+                  "ECC_INJECT collar %0d position 0 at d + k", c));
+      ecc_command(1'b1, inject_word(c, 0, 2'b10, 0, width), 4'hF, 1'b0, $sformatf(
+                  "ECC_INJECT collar %0d position 1 at d + k", c));
+      ecc_command(1'b1, inject_word(c, 0, 2'b11, 0, 255), 4'hF, 1'b0, $sformatf(
+                  "ECC_INJECT collar %0d position 1 at 255", c));
+      ecc_command(1'b1, inject_word(c, 0, 2'b01, 1, 0), 4'b1011, 1'b0, $sformatf(
+                  "ECC_INJECT collar %0d strobes 1011", c));
+      ecc_command(1'b1, inject_word(c, 0, 2'b01, 1, 0), 4'b0000, 1'b0, $sformatf(
+                  "ECC_INJECT collar %0d without strobes", c));
+    end
+    if (NumCollars < MAX_COLLARS) begin
+      ecc_command(1'b1, inject_word(int'(NumCollars), 0, 2'b01, 0, 0), 4'hF, 1'b0,
+                  "ECC_INJECT first collar beyond the build");
+      ecc_command(1'b1, inject_word(63, 0, 2'b01, 0, 0), 4'hF, 1'b0,
+                  "ECC_INJECT collar 63 beyond the build");
+    end
+
+    // The same through the TAP
+    if (first_ecc >= 0) begin
+      pulses_before = ecc_pulses.size();
+      tap_write_expect(REG_ECC_CAPTURE, 32'(first_ecc), 1'b0, "TAP ECC_CAPTURE");
+      wait_clk(8);
+      check(
+          ecc_pulses.size() == pulses_before + 1 && !ecc_pulses[pulses_before].inject
+            && ecc_pulses[pulses_before].collars == (64'd1 << first_ecc),
+          "TAP capture pulse");
+      pulses_before = ecc_pulses.size();
+      value = inject_word(first_ecc, lane_count(first_ecc) - 1, 2'b01, 5, 0);
+      tap_write_expect(REG_ECC_INJECT, value, 1'b0, "TAP ECC_INJECT");
+      wait_clk(8);
+      check(
+          ecc_pulses.size() == pulses_before + 1 && ecc_pulses[pulses_before].inject
+            && ecc_pulses[pulses_before].collars == (64'd1 << first_ecc)
+            && ecc_pulses[pulses_before].value == inject_fields(
+          value), "TAP injection pulse");
+      pulses_before = ecc_pulses.size();
+      tap_write_expect(REG_ECC_INJECT, inject_word(first_ecc, 0, 2'b01, lane_bits(first_ecc), 0),
+                       1'b1, "TAP ECC_INJECT past the lane");
+      wait_clk(8);
+      check(ecc_pulses.size() == pulses_before, "no pulse from an illegal TAP injection");
+      apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "TAP illegal injection");
+      apb_write(REG_ERR_STATUS, 32'hF);
+    end
+    pulses_before = ecc_pulses.size();
+    value = (first_plain >= 0) ? 32'(first_plain) : 32'(NumCollars);
+    if (value < 32'(MAX_COLLARS)) begin
+      tap_write_expect(REG_ECC_CAPTURE, value, 1'b1, "TAP ECC_CAPTURE of a collar without ECC");
+      wait_clk(8);
+      check(ecc_pulses.size() == pulses_before, "no pulse from an illegal TAP capture");
+      apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "TAP illegal capture");
+      apb_write(REG_ERR_STATUS, 32'hF);
+    end
+    tap_read_expect(REG_ECC_INJECT, 32'd0, "TAP read of ECC_INJECT");
+
+    // A window read right behind a capture leaves after it
+    if (first_ecc >= 0) begin
+      pulses_before = ecc_pulses.size();
+      count_before  = collar_requests;
+      capture_then_window(first_ecc, WIN_ECC_FUNC_REC, value);
+      check(ecc_pulses.size() == pulses_before + 1, "capture pulse pulses_before the window read");
+      check(collar_requests == count_before + 1, "window read request");
+      check(
+          ecc_pulses.size() == pulses_before + 1 && last_window_cycle > ecc_pulses[pulses_before].cycle,
+          "window request after the capture pulse");
+      check_value(value, collar_value(first_ecc, int'(WIN_ECC_FUNC_REC)),
+                  "window read after the capture");
+    end
+    check(ecc_window_gap_errors == 0, $sformatf(
+          "%0d window requests within a cycle of a capture or arm", ecc_window_gap_errors));
+
+    // Valid bits follow the collars of the build
+    pattern   = 64'hA5A5_5A5A_F0F0_0F0F;
+    ecc_valid = pattern;
+    apb_expect(REG_ECC_VALID_LO, pattern[31:0] & present[31:0], "ECC_VALID_LO pattern");
+    apb_expect(REG_ECC_VALID_HI, pattern[63:32] & present[63:32], "ECC_VALID_HI pattern");
+    ecc_valid = '1;
+    apb_expect(REG_ECC_VALID_LO, present[31:0], "ECC_VALID_LO all set");
+    apb_expect(REG_ECC_VALID_HI, present[63:32], "ECC_VALID_HI all set");
+    tap_read_expect(REG_ECC_VALID_LO, present[31:0], "TAP read of ECC_VALID_LO");
+    ecc_valid = '0;
+    ecc_valid[NumCollars-1] = 1'b1;
+    apb_expect((NumCollars > 32) ? REG_ECC_VALID_HI : REG_ECC_VALID_LO,
+               32'd1 << ((NumCollars - 1) % 32), "ECC_VALID of the last collar");
+    ecc_valid = '0;
+    apb_expect(REG_ECC_VALID_LO, 32'd0, "ECC_VALID_LO clear");
+    apb_write(REG_ECC_VALID_LO, 32'h1, 1'b1);
+    apb_write(REG_ECC_VALID_HI, 32'h1, 1'b1);
+    apb_expect(REG_ERR_STATUS, 32'd1 << ERR_ILLEGAL_WRITE, "ECC_VALID is read-only");
+    apb_write(REG_ERR_STATUS, 32'hF);
+
+    // SHAPE1 ECC field, from the build tables of the specification
+    shape_ecc = new[NumCollars];
+    foreach (shape_ecc[c]) shape_ecc[c] = 0;
+    if (BUILD == BUILD_DEFAULT) begin
+      shape_ecc[0] = 3;
+      shape_ecc[1] = 3;
+      shape_ecc[4] = 2;
+      shape_ecc[6] = 3;
+      shape_ecc[7] = 2;
+    end else if (BUILD == BUILD_ECC) begin
+      shape_ecc[0] = 3;
+      shape_ecc[1] = 1;
+      shape_ecc[2] = 4;
+      shape_ecc[3] = 1;
+    end
+    foreach (shape_ecc[c]) begin
+      apb_read(REG_SHAPE1 + 16'(8 * c), value);
+      check_value(32'(value[24:22]), 32'(shape_ecc[c]), $sformatf("SHAPE1 %0d ECC field", c));
+    end
+    if (NumCollars < MAX_COLLARS) begin
+      apb_expect(REG_SHAPE1 + 16'(8 * NumCollars), 32'd0, "SHAPE1 beyond the build");
+    end
+
+    // A core reset clears the threshold
+    apb_write(REG_ECC_CE_THRESHOLD, 32'h0077);
+    core_reset(5);
+    wait (core_rst_n);
+    apb_expect(REG_ECC_CE_THRESHOLD, 32'd0, "ECC_CE_THRESHOLD after a core reset");
+    check(ecc_ce_threshold == '0 && ecc_capture == '0 && ecc_inject_arm == '0,
+          "ECC outputs after a core reset");
+    wait (!fuse_busy);
+    wait_clk(3);
+  endtask
+
+  task automatic ecc_event(input logic ue);
+    @(negedge clk);
+    if (ue) evt_ecc_ue = 1'b1;
+    else evt_ecc_ce = 1'b1;
+    @(negedge clk);
+    evt_ecc_ue = 1'b0;
+    evt_ecc_ce = 1'b0;
+  endtask
+
+  task automatic test_ecc_interrupts();
+    logic [63:0] value;
+    $display("-- ECC_UE and ECC_CE interrupt bits");
+    apb_write(REG_INT_STATUS, 32'hFF);
+    apb_write(REG_INT_ENABLE, 32'hFFFF_FFFF);
+    apb_expect(REG_INT_ENABLE, 32'hFF, "INT_ENABLE holds eight bits");
+    apb_write(REG_INT_ENABLE, 32'd0);
+    wait_clk(2);
+    check(!irq, "irq low with nothing enabled");
+
+    // Set and W1C, each bit alone
+    ecc_event(1'b1);
+    wait_clk(2);
+    apb_expect(REG_INT_STATUS, 32'd1 << INT_ECC_UE, "ECC_UE set by a pulse");
+    ecc_event(1'b0);
+    wait_clk(2);
+    apb_expect(REG_INT_STATUS, (32'd1 << INT_ECC_UE) | (32'd1 << INT_ECC_CE),
+               "ECC_CE set by a pulse");
+    check(!irq, "irq low with ECC bits set and not enabled");
+    apb_write(REG_INT_STATUS, 32'h40, 1'b0, 4'b0000);
+    apb_expect(REG_INT_STATUS, 32'hC0, "W1C without strobe leaves the ECC bits");
+    apb_write(REG_INT_STATUS, 32'd1 << INT_ECC_UE);
+    apb_expect(REG_INT_STATUS, 32'd1 << INT_ECC_CE, "W1C of ECC_UE leaves ECC_CE");
+    apb_write(REG_INT_STATUS, 32'd1 << INT_ECC_CE);
+    apb_expect(REG_INT_STATUS, 32'd0, "W1C of ECC_CE");
+
+    // irq from each enabled bit alone
+    for (int b = 0; b < 2; b++) begin
+      apb_write(REG_INT_ENABLE, 32'd1 << (INT_ECC_UE + b));
+      apb_expect(REG_INT_ENABLE, 32'd1 << (INT_ECC_UE + b), "INT_ENABLE ECC bit");
+      ecc_event(b == 1);
+      wait_clk(3);
+      check(!irq, $sformatf("irq low from the other ECC bit, enable bit %0d", INT_ECC_UE + b));
+      ecc_event(b == 0);
+      wait_clk(3);
+      check(irq, $sformatf("irq from INT_STATUS bit %0d", INT_ECC_UE + b));
+      apb_write(REG_INT_STATUS, 32'd1 << (INT_ECC_UE + b));
+      wait_clk(2);
+      check(!irq, $sformatf("irq low after the W1C of bit %0d", INT_ECC_UE + b));
+      apb_write(REG_INT_STATUS, 32'hFF);
+    end
+    apb_write(REG_INT_ENABLE, 32'd0);
+
+    // An event in the cycle of its clearing write is kept
+    for (int b = 0; b < 2; b++) begin
+      ecc_event(b == 0);
+      fork
+        apb_write(REG_INT_STATUS, 32'd1 << (INT_ECC_UE + b));
+        begin
+          do @(negedge clk); while (u_regs.access_state != 2'd1);
+          if (b == 0) evt_ecc_ue = 1'b1;
+          else evt_ecc_ce = 1'b1;
+          @(negedge clk);
+          evt_ecc_ue = 1'b0;
+          evt_ecc_ce = 1'b0;
+        end
+      join
+      apb_expect(REG_INT_STATUS, 32'd1 << (INT_ECC_UE + b), $sformatf(
+                 "ECC event wins over its clear, bit %0d", INT_ECC_UE + b));
+      apb_write(REG_INT_STATUS, 32'hFF);
+    end
+
+    // The TAP STATUS register carries INT_STATUS bits 7:0 in bits 23:16
+    ecc_event(1'b1);
+    ecc_event(1'b0);
+    tap_select(IR_STATUS);
+    tap_shift_dr(32, 64'h0, value);
+    check_value(32'(value[23:16]), 32'hC0, "TAP STATUS interrupt bits with ECC_UE and ECC_CE");
+    apb_write(REG_INT_STATUS, 32'hFF);
+    tap_idle(6);
+    tap_shift_dr(32, 64'h0, value);
+    check_value(32'(value[23:16]), 32'h00, "TAP STATUS interrupt bits after the clear");
+    tap_select(IR_REG_ACCESS);
+  endtask
+
   initial begin
     test_reset_and_first_access();
     test_reset_values();
@@ -2380,6 +2870,8 @@ module tb_access
     test_collar_count();
     test_tap_reset_mid_access();
     test_core_reset_mid_access();
+    test_ecc_registers();
+    test_ecc_interrupts();
     test_reset_parity();
     test_tap_capture_reset();
     test_tap_reset_combinations();

@@ -4,7 +4,7 @@ set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
 out="${BUILD_DIR:-$root/build}/unit_access"
-builds="${BUILDS:-0 1 4}"
+builds="${BUILDS:-0 1 4 6}"
 seeds="${SEEDS:-$(seq -s " " 1 32)}"
 status=0
 # At -O1 the C++ compile took most of the bench's time, so it is unoptimised.

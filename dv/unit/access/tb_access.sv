@@ -2486,6 +2486,7 @@ module tb_access
     pulses_before = ecc_pulses.size();
     apb_write(inject ? REG_ECC_INJECT : REG_ECC_CAPTURE, data, !legal, strobe);
     access_cycle = last_access_cycle;
+    check(last_waits == 1, $sformatf("%s: %0d wait states, expected one", what, last_waits));
     wait_clk(8);
     target = '0;
     target[data[5:0]] = 1'b1;
@@ -2574,6 +2575,9 @@ module tb_access
     apb_expect(REG_ECC_INJECT, 32'd0, "ECC_INJECT reads 0");
     apb_expect(REG_ECC_VALID_LO, 32'd0, "ECC_VALID_LO at reset");
     apb_expect(REG_ECC_VALID_HI, 32'd0, "ECC_VALID_HI at reset");
+    check(last_waits == 1, $sformatf("one wait state on ECC_VALID_HI, seen %0d", last_waits));
+    apb_expect(REG_ECC_CE_THRESHOLD, 32'd0, "ECC_CE_THRESHOLD read again");
+    check(last_waits == 1, $sformatf("one wait state on ECC_CE_THRESHOLD, seen %0d", last_waits));
     apb_read(16'h0F14, value, 1'b1);
     apb_read(16'h0FFC, value, 1'b1);
     apb_write(16'h0F14, 32'h1, 1'b1);

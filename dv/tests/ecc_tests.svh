@@ -36,6 +36,7 @@ class amb_ecc_board;
   amb_ecc_expect_t expect_q[$];
 
   bit auto_report = 1'b1;  // feed returned errors to the report
+  bit debug = 1'b0;
   bit in_reset = 1'b0;
 
   // Counters
@@ -58,6 +59,10 @@ class amb_ecc_board;
     lanes = shape_lanes(shape);
     report = new(shape, collar);
     mapping = new(shape);
+    begin
+      int unsigned which;
+      if ($value$plusargs("ECC_DEBUG=%d", which)) debug = which == collar;
+    end
     adapt_driver();
   endfunction
 
@@ -142,6 +147,7 @@ class amb_ecc_board;
   // PORT EVENTS
   function void on_read(int unsigned a);
     amb_ecc_expect_t e;
+    amb_ecc_read_t clean;
     int n;
     e.due = vif.cycle + lat;
     e.addr = a;
@@ -154,11 +160,20 @@ class amb_ecc_board;
     if (!e.known)
       amb_report::error($sformatf("collar %0d: test reads word %0d, which it never wrote whole",
                                   collar, a));
-    // The driver's image holds the written data, which an uncorrectable read does not return
+    // The driver's image holds the written data, which a read with an error may not return (an
+    // uncorrectable lane, or three errors in a lane that decode as one); the scoreboard checks it
+    clean = amb_ecc_code::decode(shape, image.exists(a) ? image[a] : '0);
     n = drv.rd_expect.size();
-    if ((e.r.uncorrectable || !e.known) && n > 0 && drv.rd_expect[n-1].addr == a) begin
-      drv.rd_expect[n-1].known = '0;
-      drv.rd_expect[n-1].alt_known = '0;
+    if (e.r.corrected || e.r.uncorrectable || clean.corrected || clean.uncorrectable ||
+        e.r.data != clean.data || !e.known) begin
+      if (n > 0 && drv.rd_expect[n-1].addr == a && drv.rd_expect[n-1].due == vif.cycle + drv.lat) begin
+        drv.rd_expect[n-1].known = '0;
+        drv.rd_expect[n-1].alt_known = '0;
+      end else begin
+        amb_report::error($sformatf(
+                          "collar %0d: scoreboard found no driver read of word %0d at its accept (%0d queued)",
+                          collar, a, n));
+      end
     end
   endfunction
 
@@ -228,6 +243,14 @@ class amb_ecc_board;
         amb_report::error($sformatf("collar %0d: read of word %0d not back %0d cycles after accept",
                                     collar, expect_q[0].addr, lat));
         void'(expect_q.pop_front());
+      end
+      // Port trace of one collar with +ECC_DEBUG=<collar>
+      if (debug) begin
+        if (req.rd_valid === 1'b1 && rsp.rd_ready === 1'b1)
+          $display("DBG %0d c%0d R %0d drvq %0d", vif.cycle, collar, req.rd_addr, drv.rd_expect.size());
+        if (req.wr_valid === 1'b1 && rsp.wr_ready === 1'b1)
+          $display("DBG %0d c%0d W %0d %0h be %0h", vif.cycle, collar, req.wr_addr, req.wr_data[31:0], req.wr_be);
+        if (rsp.rd_valid === 1'b1) $display("DBG %0d c%0d D %0h", vif.cycle, collar, rsp.rd_data[31:0]);
       end
       // A 1R1W read and write of one word in one cycle reads first
       if (req.rd_valid === 1'b1 && rsp.rd_ready === 1'b1) on_read(int'(req.rd_addr) % shape.words);

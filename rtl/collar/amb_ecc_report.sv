@@ -193,9 +193,8 @@ module amb_ecc_report
   assign online_ecc_err = online_err_q;
 
   // INJECTION
-  // A write with no valid position disarms and leaves taken as it was, so software can disarm
-  // and then learn whether the injection went out first. An arm in the cycle the port takes the
-  // old injection replaces it.
+  // Every ECC_INJECT write clears taken, a disarming one included. A write in the cycle in which
+  // the port takes the old injection replaces it.
   amb_ecc_inject_t inject_q;
   logic armed_q;
   logic taken_q;
@@ -212,7 +211,7 @@ module amb_ecc_report
       if (arm_set) inject_q <= arm_inject;
       if (arm) armed_q <= arm_set;
       else if (inject_taken) armed_q <= 1'b0;
-      if (arm_set) taken_q <= 1'b0;
+      if (arm) taken_q <= 1'b0;
       else if (inject_taken) taken_q <= 1'b1;
     end
   end

@@ -183,13 +183,9 @@ module tb_amb_ecc_report;
       taken = 1;
     end
     if (arm) begin
-      if (arm_inject.pos_valid != 0) begin
-        armed = 1;
-        taken = 0;
-        armed_inject = arm_inject;
-      end else begin
-        armed = 0;
-      end
+      taken = 0;
+      armed = arm_inject.pos_valid != 0;
+      if (armed) armed_inject = arm_inject;
     end
   endfunction
 
@@ -546,7 +542,10 @@ module tb_amb_ecc_report;
     tick();
     expect_word(WIN_ECC_STATE, {25'd0, 3'(Shape.ecc), 4'b0100}, "new arm clears taken");
     expect_bit("second arm's positions", inject == second, 1);
-    // A write with no valid position disarms and keeps taken as it was
+    // A write with no valid position disarms, and like every write it clears taken
+    inject_taken = 1'b1;
+    tick();
+    expect_word(WIN_ECC_STATE, {25'd0, 3'(Shape.ecc), 4'b1000}, "taken again");
     arm = 1'b1;
     arm_inject = make_inject(1, 2'b00, 1, 2);
     tick();
@@ -561,12 +560,12 @@ module tb_amb_ecc_report;
     tick();
     expect_word(WIN_ECC_STATE, {25'd0, 3'(Shape.ecc), 4'b0100}, "arm over taken");
     expect_bit("arm over taken positions", inject == second, 1);
-    // Taken and a disarm in one cycle: disarmed and taken
+    // Taken and a disarm in one cycle: the disarm stands
     inject_taken = 1'b1;
     arm = 1'b1;
     arm_inject = '0;
     tick();
-    expect_word(WIN_ECC_STATE, {25'd0, 3'(Shape.ecc), 4'b1000}, "disarm with taken");
+    expect_word(WIN_ECC_STATE, {25'd0, 3'(Shape.ecc), 4'b0000}, "disarm over taken");
     // Position 1 alone arms
     arm = 1'b1;
     arm_inject = make_inject(0, 2'b10, 0, 5);

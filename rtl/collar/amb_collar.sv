@@ -56,6 +56,18 @@ module amb_collar
   localparam logic [COLLAR_REG_W-1:0] RegOnlineError = 8'd41;
   localparam logic [COLLAR_REG_W-1:0] RegOnlineExp = 8'd42;
   localparam logic [COLLAR_REG_W-1:0] RegOnlineObs = 8'd43;
+  localparam logic [COLLAR_REG_W-1:0] RegEccState = COLLAR_REG_W'(WIN_ECC_STATE);
+  localparam logic [COLLAR_REG_W-1:0] RegEccFuncRec = COLLAR_REG_W'(WIN_ECC_FUNC_REC);
+  localparam logic [COLLAR_REG_W-1:0] RegEccFuncAddr = COLLAR_REG_W'(WIN_ECC_FUNC_ADDR);
+  localparam logic [COLLAR_REG_W-1:0] RegEccFuncCount = COLLAR_REG_W'(WIN_ECC_FUNC_COUNT);
+  localparam logic [COLLAR_REG_W-1:0] RegEccOnlineRec = COLLAR_REG_W'(WIN_ECC_ONLINE_REC);
+  localparam logic [COLLAR_REG_W-1:0] RegEccOnlineAddr = COLLAR_REG_W'(WIN_ECC_ONLINE_ADDR);
+  localparam logic [COLLAR_REG_W-1:0] RegEccOnlineCount = COLLAR_REG_W'(WIN_ECC_ONLINE_COUNT);
+
+  // SHAPE CHECK
+  if (!shape_ecc_ok(SHAPE)) begin : g_ecc_error
+    $fatal(1, "amb_collar %0d: ECC lanes do not fill its %0d bits", COLLAR_ID, SHAPE.data_bits);
+  end
 
   // MODE
   amb_mode_e mode_q;
@@ -181,6 +193,10 @@ module amb_collar
   logic [MAX_RAW_ADDR_W-1:0] online_err_addr;
   logic [31:0] online_misr_exp;
   logic [31:0] online_misr_obs;
+  amb_ecc_inject_t ecc_inject;
+  logic ecc_inject_armed;
+  logic ecc_inject_taken;
+  amb_ecc_event_t ecc_event;
 
   amb_collar_port #(
       .SHAPE     (SHAPE),
@@ -210,6 +226,10 @@ module amb_collar
       .online_err_addr (online_err_addr),
       .online_misr_exp (online_misr_exp),
       .online_misr_obs (online_misr_obs),
+      .inject          (ecc_inject),
+      .inject_armed    (ecc_inject_armed),
+      .inject_taken    (ecc_inject_taken),
+      .ecc_event       (ecc_event),
       .test_valid      (test_valid),
       .test_op         (test_op),
       .test_capture    (capture_en),
@@ -225,6 +245,52 @@ module amb_collar
       .spare_req       (spare_req),
       .spare_rsp       (spare_rsp)
   );
+
+  // ECC RECORDS AND INJECTION
+  logic ecc_ue;
+  logic ecc_ce;
+  logic ecc_valid;
+  logic online_ecc_err;
+  logic [31:0] ecc_rd_data;
+
+  if (shape_has_ecc(SHAPE)) begin : g_ecc
+    amb_ecc_report #(
+        .SHAPE(SHAPE)
+    ) u_ecc_report (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .capture       (cmd.ecc_capture),
+        .online_enable (cmd.online.enable),
+        .arm           (cmd.ecc_inject_arm),
+        .arm_inject    (cmd.ecc_inject),
+        .ce_threshold  (cmd.ecc_ce_threshold),
+        .ecc_event     (ecc_event),
+        .inject        (ecc_inject),
+        .inject_armed  (ecc_inject_armed),
+        .inject_taken  (ecc_inject_taken),
+        .ecc_ue        (ecc_ue),
+        .ecc_ce        (ecc_ce),
+        .ecc_valid     (ecc_valid),
+        .online_ecc_err(online_ecc_err),
+        .rd_addr       (cmd.reg_rd_addr),
+        .rd_data       (ecc_rd_data)
+    );
+
+  end else begin : g_no_ecc
+    // Without ECC the port reports no error, nothing is armed, and the ECC commands have no load.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    assign unused = ^{cmd.ecc_capture, cmd.ecc_inject_arm, cmd.ecc_inject, cmd.ecc_ce_threshold,
+                      ecc_event, ecc_inject_taken};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign ecc_inject = '0;
+    assign ecc_inject_armed = 1'b0;
+    assign ecc_ue = 1'b0;
+    assign ecc_ce = 1'b0;
+    assign ecc_valid = 1'b0;
+    assign online_ecc_err = 1'b0;
+    assign ecc_rd_data = '0;
+  end
 
   // COMPARE
   logic cmp_valid;
@@ -447,7 +513,8 @@ module amb_collar
       end
       RegOnlineState: begin
         reg_rd_data[0] = online_busy;
-        reg_rd_data[1] = online_err;
+        reg_rd_data[1] = online_err || online_ecc_err;
+        reg_rd_data[2] = online_ecc_err;
         reg_rd_data[31:16] = online_passes;
       end
       RegOnlineError: begin
@@ -456,6 +523,9 @@ module amb_collar
       end
       RegOnlineExp: reg_rd_data = online_misr_exp;
       RegOnlineObs: reg_rd_data = online_misr_obs;
+      RegEccState, RegEccFuncRec, RegEccFuncAddr, RegEccFuncCount, RegEccOnlineRec,
+          RegEccOnlineAddr, RegEccOnlineCount:
+      reg_rd_data = ecc_rd_data;
       default: reg_rd_data = entry_word(cmd.reg_rd_addr);
     endcase
   end
@@ -485,14 +555,27 @@ module amb_collar
     rsp.rerun = engine_rerun;
     rsp.chain_out_valid = chain_out_valid;
     rsp.chain_out = chain_out;
+    rsp.ecc_ue = ecc_ue;
+    rsp.ecc_ce = ecc_ce;
+    rsp.ecc_valid = ecc_valid;
     rsp.repair_needed = bira_valid && bira_repairable && bira_uses_spare;
     rsp.not_repairable = bira_valid && !bira_repairable;
     rsp.online_busy = online_busy;
-    rsp.online_err = online_err;
+    // An online ECC error counts as an online error of the collar. Both flags are sticky and
+    // clear when the enable rises, so the hub still sees one rising edge per start.
+    rsp.online_err = online_err || online_ecc_err;
     rsp.online_pass = online_pass;
   end
 
   // ASSERTIONS
+  // The simulation builds take elaboration messages as warnings, so the shape is checked again
+  // at time zero.
+  initial begin
+    assert (shape_ecc_ok(SHAPE))
+    else
+      $fatal(1, "amb_collar %0d: ECC lanes do not fill its %0d bits", COLLAR_ID, SHAPE.data_bits);
+  end
+
   // The reset also disables the assertions, which the linter counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_n)

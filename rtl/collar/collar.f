@@ -7,6 +7,7 @@ amb_ecc_enc.sv
 amb_ecc_dec.sv
 amb_transparent.sv
 amb_collar_port.sv
+amb_ecc_report.sv
 amb_compare.sv
 amb_fail_capture.sv
 amb_fail_count.sv

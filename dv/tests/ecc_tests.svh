@@ -847,13 +847,14 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
     ecc_setup();
     foreach (kit.collars[k]) kinds(kit.collars[k]);
     modes();
-    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
-      amb_shape_t s = cfg.shape[c];
-      if (!shape_has_ecc(s)) continue;
-      if (s.bira == BIRA_WORD) begin
-        cam_word(c);
-        break;
-      end
+    begin
+      bit cam = 1'b0;
+      for (int unsigned c = 0; c < int'(cfg.num_collars) && !cam; c++)
+        if (shape_has_ecc(cfg.shape[c]) && cfg.shape[c].bira == BIRA_WORD) begin
+          cam_word(c);
+          cam = 1'b1;
+        end
+      if (!cam) info("no ECC collar of the build has a word CAM, so no CAM word takes an injection");
     end
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
       amb_shape_t s = cfg.shape[c];
@@ -1262,7 +1263,8 @@ class amb_test_ecc_online_persistent extends amb_ecc_test_base;
         passes_of(list[k], now, err);
         if (now > most) most = now;
       end
-      wait_passes(which, most + 2, 800000);
+      // The pass under way and two more
+      wait_passes(which, most + 3, 800000);
     end
     expect_int(INT_ONLINE_ERR, 1'b0, "two more passes over the same UE word");
     kit.expect_ints("online passes over UE words");

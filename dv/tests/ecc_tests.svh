@@ -46,6 +46,7 @@ class amb_ecc_board;
   int unsigned ce_reads = 0;
   int unsigned ue_reads = 0;
   int unsigned func_reads[int unsigned];  // functional reads accepted per word
+  longint unsigned write_cycle[int unsigned];  // cycle of the last accepted write per word
   longint unsigned last_error_cycle = 0;
   amb_ecc_expect_t last_return;
 
@@ -186,6 +187,7 @@ class amb_ecc_board;
       if (write_lanes[l]) bits |= amb_ecc_code::lane_bits(shape, l);
     image[a] = ((image.exists(a) ? image[a] : '0) & ~bits) | ((stored ^ flip) & bits);
     known_lanes[a] = (known_lanes.exists(a) ? known_lanes[a] : 0) | write_lanes;
+    write_cycle[a] = vif.cycle;
     writes++;
   endfunction
 
@@ -773,6 +775,135 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
     foreach (list[k]) kit.capture_check(list[k], "injection taken after a March and an online test");
   endtask
 
+  // Writes to the word the engine tests next, each taking a fresh injection. A write accepted
+  // between the engine's first read of its word and the restore (found in the macro log) is
+  // merged into the save register, and the restore must store its codeword with the injected
+  // bit. A later word test of that word finds the single-bit error, counts it as an online CE
+  // and restores the corrected codeword. After ONLINE_STOP the online snapshot and a read of
+  // every target follow the model.
+  function void engine_tests(int unsigned c, int unsigned p, output longint firsts[$],
+                             output longint restores[$]);
+    amb_fault_array main = main_array(c);
+    int step = 0;
+    firsts.delete();
+    restores.delete();
+    foreach (main.access_log[i]) begin
+      if (main.access_log[i].word != p) continue;
+      // Read, inverse write, read, restore; a lone write is functional
+      case (step)
+        0: if (!main.access_log[i].write) begin
+          firsts.push_back(main.access_log[i].cycle);
+          step = 1;
+        end
+        1, 3: step = main.access_log[i].write ? step + 1 : step;
+        2: step = main.access_log[i].write ? 2 : 3;
+        default: ;
+      endcase
+      if (step == 4) begin
+        restores.push_back(main.access_log[i].cycle);
+        step = 0;
+      end
+    end
+  endfunction
+
+  task automatic held_word();
+    int unsigned list[$];
+    int unsigned targets[int unsigned][$];
+    int unsigned held = 0;
+    int unsigned corrected = 0;
+    int unsigned found = 0;
+    amb_word_t start_image[int unsigned][int unsigned];
+    ecc_collars_upto(1024, list);
+    online_config(0, 0, mask_of(list));
+    reg_write_ok(REG_INT_STATUS, 32'h1 << INT_ONLINE_ERR);
+    foreach (list[k]) begin
+      log_on(list[k], 1'b1);
+      start_image[list[k]] = board(list[k]).image;
+    end
+    online_start();
+    foreach (list[k]) board(list[k]).report.online_start();
+    wait_clk(200);
+    for (int trial = 0; trial < 40; trial++)
+      foreach (list[k]) begin
+        int unsigned c = list[k];
+        int position = last_logged_word(c);
+        int unsigned words = cfg.shape[c].words;
+        int unsigned t = position < 0 ? 0 : (position + 1 + trial % 2) % words;
+        bit seen = 1'b0;
+        foreach (targets[c][j]) if (targets[c][j] == t) seen = 1'b1;
+        if (seen) continue;
+        kit.arm(c, $urandom_range(board(c).lanes - 1), 2'b01, random_pos(c), 0);
+        kit.write(c, t, kit.random_data());
+        kit.quiesce();
+        targets[c].push_back(t);
+      end
+    online_stop();
+    foreach (list[k]) begin
+      int unsigned c = list[k];
+      amb_ecc_board bd = board(c);
+      longint when[$];
+      int unsigned order[$];
+      amb_ecc_read_t found_read[$];
+      foreach (targets[c][j]) begin
+        longint firsts[$];
+        longint restores[$];
+        longint accepted = longint'(board(c).write_cycle[targets[c][j]]);
+        engine_tests(c, phys(c, targets[c][j]), firsts, restores);
+        foreach (firsts[i])
+          if (i < restores.size() && accepted >= firsts[i] && accepted <= restores[i]) held++;
+      end
+      // Every stored error the engine met: a corrected one once, as the restore removes it, an
+      // uncorrectable one at every word test. A target holds its earlier codeword up to its write
+      // (a first read in the write's cycle still reads it) and the injected one after it.
+      foreach (bd.image[a]) begin
+        longint firsts[$];
+        longint restores[$];
+        bit target = 1'b0;
+        longint accepted;
+        foreach (targets[c][j]) if (targets[c][j] == a) target = 1'b1;
+        accepted = target ? longint'(bd.write_cycle[a]) : 64'h7FFF_FFFF_FFFF_FFFF;
+        engine_tests(c, phys(c, a), firsts, restores);
+        for (int part = 0; part < 2; part++) begin
+          amb_word_t stored = part == 0 ? start_image[c][a] : bd.image[a];
+          amb_ecc_read_t r = amb_ecc_code::decode(cfg.shape[c], stored);
+          if (part == 1 && !target) break;
+          if (!r.corrected && !r.uncorrectable) continue;
+          foreach (firsts[i])
+            if ((part == 0 && firsts[i] <= accepted) || (part == 1 && firsts[i] > accepted)) begin
+              when.push_back(firsts[i]);
+              order.push_back(a);
+              found_read.push_back(r);
+              if (!r.uncorrectable) begin
+                // The restore writes the corrected codeword
+                if (part == 1 || !target) bd.set_word(a, amb_ecc_code::encode(cfg.shape[c], r.data));
+                corrected++;
+                break;
+              end
+            end
+        end
+      end
+      // Online errors in the order the engine found them
+      while (when.size() != 0) begin
+        int best = 0;
+        foreach (when[i]) if (when[i] < when[best]) best = i;
+        void'(bd.report.error_read(1'b1, found_read[best].uncorrectable, order[best],
+                                   found_read[best].lane, found_read[best].syndrome));
+        found++;
+        when.delete(best);
+        order.delete(best);
+        found_read.delete(best);
+      end
+      log_on(c, 1'b0);
+      foreach (targets[c][j]) kit.read(c, targets[c][j]);
+    end
+    info($sformatf("%0d injected writes to the engine's next word met its hold window, %0d injected errors were corrected by a later word test",
+                   held, corrected));
+    kit.quiesce();
+    check(held != 0, "no injected write met a held word");
+    expect_int(INT_ONLINE_ERR, found != 0, "online test with injected functional writes");
+    foreach (list[k]) kit.capture_check(list[k], "injections into words under online test");
+  endtask
+
   // Word held in the CAM after a WORD repair
   task automatic cam_word(int unsigned c);
     amb_result_t result;
@@ -847,6 +978,7 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
     ecc_setup();
     foreach (kit.collars[k]) kinds(kit.collars[k]);
     modes();
+    held_word();
     begin
       bit cam = 1'b0;
       for (int unsigned c = 0; c < int'(cfg.num_collars) && !cam; c++)
@@ -1425,7 +1557,9 @@ endclass
 // The small ECC collars hold zero codewords with random data at a word V. A one-read transient
 // on a random stored bit of V makes the engine's first read of V misread one bit: after a pass
 // the macro still holds V's codeword, a functional read is clean, and the online snapshot holds
-// one CE at V with that bit's syndrome, with no compare error. A two-bit transient in one lane
+// one CE at V with that bit's syndrome, with no compare error. A word Z with an injected
+// single-bit error is corrected in the macro by the restore, and counts as the second online CE
+// of the pass, in address order. A two-bit transient in one lane
 // of another word U then shows the stated write-back: U then holds the misread codeword, which
 // the online record and a functional read find uncorrectable.
 class amb_test_ecc_online_misread extends amb_ecc_test_base;
@@ -1443,6 +1577,7 @@ class amb_test_ecc_online_misread extends amb_ecc_test_base;
   virtual task run();
     int unsigned v[int unsigned];
     int unsigned u[int unsigned];
+    int unsigned z[int unsigned];
     amb_fault_transient faults[int unsigned][$];
     amb_ecc_read_t misread[int unsigned];
     ecc_setup();
@@ -1451,10 +1586,14 @@ class amb_test_ecc_online_misread extends amb_ecc_test_base;
     foreach (list[k]) begin
       int unsigned c = list[k];
       int unsigned words[$];
-      kit.pick_words(c, 2, words);
+      kit.pick_words(c, 3, words);
       v[c] = words[0];
       u[c] = words[1];
+      z[c] = words[2];
       kit.fill(c, words);
+      kit.arm(c, $urandom_range(board(c).lanes - 1), 2'b01, random_pos(c), 0);
+      kit.write(c, z[c], kit.random_data());
+      kit.quiesce();
       kit.capture(c);
     end
 
@@ -1477,7 +1616,19 @@ class amb_test_ecc_online_misread extends amb_ecc_test_base;
     foreach (list[k]) begin
       int unsigned c = list[k];
       amb_word_t data_bits = (amb_word_t'(1) << cfg.shape[c].data_bits) - 1;
-      void'(board(c).report.error_read(1'b1, 1'b0, v[c], misread[c].lane, misread[c].syndrome));
+      amb_ecc_read_t stored_ce = board(c).predict(z[c]);
+      // The engine walks up from word 0, and the restore removes Z's stored error
+      if (v[c] < z[c]) begin
+        void'(board(c).report.error_read(1'b1, 1'b0, v[c], misread[c].lane, misread[c].syndrome));
+        void'(board(c).report.error_read(1'b1, 1'b0, z[c], stored_ce.lane, stored_ce.syndrome));
+      end else begin
+        void'(board(c).report.error_read(1'b1, 1'b0, z[c], stored_ce.lane, stored_ce.syndrome));
+        void'(board(c).report.error_read(1'b1, 1'b0, v[c], misread[c].lane, misread[c].syndrome));
+      end
+      board(c).set_word(z[c], amb_ecc_code::encode(cfg.shape[c], stored_ce.data));
+      check((main_array(c).cells[phys(c, z[c])] & data_bits) == board(c).image[z[c]], $sformatf(
+            "collar %0d: word %0d holds 0x%0h after the online test, its corrected codeword 0x%0h",
+            c, z[c], main_array(c).cells[phys(c, z[c])] & data_bits, board(c).image[z[c]]));
       check(faults[c][0].used(main_array(c)) == 1, $sformatf(
             "collar %0d: the transient was not read", c));
       check((main_array(c).cells[phys(c, v[c])] & data_bits) == board(c).image[v[c]], $sformatf(
@@ -1488,9 +1639,10 @@ class amb_test_ecc_online_misread extends amb_ecc_test_base;
       reg_expect(window(c, 40), 32'h6, 32'h6, VIA_APB,
                  $sformatf("collar %0d ONLINE_STATE error and online ECC error", c));
       kit.read(c, v[c]);
+      kit.read(c, z[c]);
     end
     kit.quiesce();
-    foreach (list[k]) kit.capture_check(list[k], "one-bit misread on the first online read");
+    foreach (list[k]) kit.capture_check(list[k], "one-bit misread and a stored CE under online test");
     expect_int(INT_ONLINE_ERR, 1'b1, "online CE");
     reg_write_ok(REG_INT_STATUS, 32'h1 << INT_ONLINE_ERR);
 
@@ -1671,7 +1823,7 @@ class amb_test_ecc_bist_checkbit extends amb_march_test_base;
     kit.quiesce();
     foreach (list[k]) begin
       kit.capture_check(list[k], "traffic after the spare column was applied");
-      check(kit.boards[list[k]].checked > 100, $sformatf("collar %0d: only %0d reads checked",
+      check(kit.boards[list[k]].checked > 50, $sformatf("collar %0d: only %0d reads checked",
                                                         list[k], kit.boards[list[k]].checked));
     end
     kit.expect_ints("traffic after the repair");

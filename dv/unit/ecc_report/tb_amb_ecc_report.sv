@@ -678,10 +678,11 @@ module tb_amb_ecc_report;
       $display("TEST PASSED tb_amb_ecc_report shape %0d: %0d checks over %0d cycles", SHAPE_SEL,
                checks, cycle);
       $finish;
+    end else begin
+      $display("TEST FAILED tb_amb_ecc_report shape %0d: %0d errors in %0d checks", SHAPE_SEL,
+               errors, checks);
+      $fatal(1);
     end
-    $display("TEST FAILED tb_amb_ecc_report shape %0d: %0d errors in %0d checks", SHAPE_SEL,
-             errors, checks);
-    $fatal(1);
   end
 
 endmodule

@@ -139,11 +139,20 @@ online_sva() {
     "$here/online/amb_online_shell.sv" "$here/online/amb_online_check.sv" \
     "$here/online/tb_amb_online_sva.sv"
 }
+ecc_sva() {
+  local width=$1 lanes=$2 seed=$3
+  sva_run "ecc_d${width}_l$lanes" tb_amb_ecc -GWIDTH="$width" -GLANES="$lanes" -GSEED="$seed" \
+    "$rtl/pkg/amb_pkg.sv" "$rtl/pkg/amb_ecc_pkg.sv" "$rtl/collar/amb_ecc_enc.sv" \
+    "$rtl/collar/amb_ecc_dec.sv" "$here/ecc/amb_ecc_check.sv" "$root/dv/unit/ecc/tb_amb_ecc.sv"
+}
 for config in "3 4 1" "2 4 2" "16 8 3"; do
   items+=("fifo_sva $config")
 done
 for config in "1 0 1" "2 0 2" "1 1 3" "2 1 4"; do
   items+=("online_sva $config")
+done
+for config in "128 2 5" "64 2 6" "32 2 7" "16 2 8"; do
+  items+=("ecc_sva $config")
 done
 
 # RUN

@@ -129,6 +129,8 @@ module amb_cover_status
       bins online_err = {INT_ONLINE_ERR};
       bins fuse_err = {INT_FUSE_ERR};
       bins overflow = {INT_OVERFLOW};
+      bins ecc_ue = {INT_ECC_UE};
+      bins ecc_ce = {INT_ECC_CE};
     }
     action_cp: coverpoint cleared {bins set = {1'b0}; bins cleared = {1'b1};}
     int_cross: cross int_bit_cp, action_cp;
@@ -763,6 +765,107 @@ module amb_cover_port
 
 endmodule
 
+// ECC READ FLAGS
+module amb_cover_ecc_read (
+    input logic clk,
+    input logic rst_n,
+    input logic rd_valid,
+    input logic corrected,
+    input logic uncorrectable
+);
+
+  // Both flags need two lanes that differ, which only collars with two or more lanes have.
+  covergroup amb_ecc_read_cg with function sample (
+      logic [1:0] flags
+  );
+    flags_cp: coverpoint flags {
+      bins corrected = {2'b01};
+      bins uncorrectable = {2'b10};
+      bins both = {2'b11};
+    }
+  endgroup
+
+  amb_ecc_read_cg read_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_valid && (corrected || uncorrectable)) begin
+      read_cover.sample({uncorrectable, corrected});
+    end
+  end
+
+endmodule
+
+// ECC RECORDS, CAPTURE, INJECTION AND THRESHOLD
+module amb_cover_ecc (
+    input logic clk,
+    input logic rst_n,
+    input logic error,       // a decoded read with an error reaches the records
+    input logic online,      // from an online first read
+    input logic ue,
+    input logic held_valid,  // live record of the error's source, after a capture or start
+    input logic held_ue,
+    input logic capture,
+    input logic armed,       // an ECC_INJECT write armed a position
+    input logic taken,
+    input logic ce_reached
+);
+
+  localparam logic [1:0] RecFill = 2'd0;
+  localparam logic [1:0] RecOverwrite = 2'd1;
+  localparam logic [1:0] RecOverflow = 2'd2;
+
+  covergroup amb_ecc_record_cg with function sample (
+      bit is_ue, bit is_online, logic [1:0] outcome
+  );
+    class_cp: coverpoint is_ue {bins corrected = {1'b0}; bins uncorrectable = {1'b1};}
+    source_cp: coverpoint is_online {bins functional = {1'b0}; bins online = {1'b1};}
+    outcome_cp: coverpoint outcome {
+      bins fill = {RecFill};
+      bins overwrite = {RecOverwrite};
+      bins overflow = {RecOverflow};
+    }
+    record_cross: cross class_cp, source_cp;
+  endgroup
+
+  covergroup amb_ecc_capture_cg with function sample (
+      bit with_error
+  );
+    capture_cp: coverpoint with_error {bins quiet = {1'b0}; bins with_error = {1'b1};}
+  endgroup
+
+  covergroup amb_ecc_inject_cg with function sample (
+      bit is_taken
+  );
+    inject_cp: coverpoint is_taken {bins armed = {1'b0}; bins taken = {1'b1};}
+  endgroup
+
+  covergroup amb_ecc_threshold_cg with function sample (
+      bit reached
+  );
+    threshold_cp: coverpoint reached {bins reached = {1'b1};}
+  endgroup
+
+  amb_ecc_record_cg record_cover = new;
+  amb_ecc_capture_cg capture_cover = new;
+  amb_ecc_inject_cg inject_cover = new;
+  amb_ecc_threshold_cg threshold_cover = new;
+
+  logic [1:0] outcome;
+
+  assign outcome = !held_valid ? RecFill : (ue && !held_ue) ? RecOverwrite : RecOverflow;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (error) record_cover.sample(ue, online, outcome);
+      if (capture) capture_cover.sample(error);
+      if (armed) inject_cover.sample(1'b0);
+      if (taken) inject_cover.sample(1'b1);
+      if (ce_reached) threshold_cover.sample(1'b1);
+    end
+  end
+
+endmodule
+
 // BINDINGS
 bind amb_apb_regs amb_cover_access u_cover_access (
     .clk(clk),
@@ -896,4 +999,26 @@ bind amb_collar_port amb_cover_port u_cover_port (
     .wr_go(func_wr_go),
     .same_word(func_req.rd_addr == func_req.wr_addr),
     .test_hold(test_hold)
+);
+
+bind amb_collar_port amb_cover_ecc_read u_cover_ecc_read (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_valid(func_rsp.rd_valid),
+    .corrected(func_rsp.rd_corrected),
+    .uncorrectable(func_rsp.rd_uncorrectable)
+);
+
+bind amb_ecc_report amb_cover_ecc u_cover_ecc (
+    .clk(clk),
+    .rst_n(rst_n),
+    .error(ecc_event.valid),
+    .online(ecc_event.online),
+    .ue(ecc_event.ue),
+    .held_valid(ecc_event.online ? online_rec_base.valid : func_rec_base.valid),
+    .held_ue(ecc_event.online ? online_rec_base.ue : func_rec_base.ue),
+    .capture(capture),
+    .armed(arm_set),
+    .taken(inject_taken),
+    .ce_reached(ce_reached)
 );

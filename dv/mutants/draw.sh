@@ -15,13 +15,29 @@ if [ -z "$replace_kind" ] && grep -qP "^[0-9]+\t$unit\t" "$table"; then
   exit 1
 fi
 
-# Candidate lines: statements inside the logic, before the assertion section
+# Candidate lines: statements inside the logic, before the assertion section. A file given as
+# FILE@COMMIT offers only the lines added or changed since that commit.
 candidates=$(mktemp)
-for f in $files; do
+for spec in $files; do
+  f=${spec%%@*}
   [ -f "$f" ] || { echo "missing $f" >&2; exit 1; }
-  awk -v file="$f" '
+  since=""
+  restrict=0
+  if [ "$spec" != "$f" ]; then
+    restrict=1
+    since=$(git diff -U0 "${spec#*@}" -- "$f" | awk '
+      /^@@/ {
+        split($3, range, ",")
+        first = substr(range[1], 2) + 0
+        count = (2 in range) ? range[2] + 0 : 1
+        for (i = 0; i < count; i++) printf "%d ", first + i
+      }') || { echo "no diff of $f since ${spec#*@}" >&2; exit 1; }
+  fi
+  awk -v file="$f" -v since="$since" -v restrict="$restrict" '
+    BEGIN { n = split(since, list, " "); for (i = 1; i <= n; i++) allowed[list[i]] = 1 }
     /\/\/ ASSERTIONS/ { stop = 1 }
     stop { next }
+    restrict && !(NR in allowed) { next }
     /^[[:space:]]*(\/\/|$)/ { next }
     /^[[:space:]]*(module|endmodule|import|parameter|localparam|input|output|logic|typedef|function|endfunction|task|endtask|begin|end|else|endcase|default|genvar|`)/ { next }
     /(assert|assume|cover|property|genvar|\$(display|error|fatal|warning))/ { next }

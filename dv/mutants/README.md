@@ -21,4 +21,6 @@ is the script's own split into control and data lines. A unit is drawn once its 
 later draws only add rows. A row leaves the table only when it does not build
 or its line is gone. At most two survivors may be waived, each with a reason, in `waivers.txt`.
 
-`units.txt` gives each unit's share, its test and its files.
+`units.txt` gives each unit's share, its test and its files. A file written as `FILE@COMMIT` offers
+only the lines added or changed since that commit, so that a unit added to an existing module draws
+from its own lines (the ECC units name the last commit before ECC).

@@ -775,7 +775,7 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
     foreach (list[k]) kit.capture_check(list[k], "injection taken after a March and an online test");
   endtask
 
-  // Writes to the word the engine tests next, each taking a fresh injection. A write accepted
+  // Writes to the word the engine tests now or next, each taking a fresh injection. A write accepted
   // between the engine's first read of its word and the restore (found in the macro log) is
   // merged into the save register, and the restore must store its codeword with the injected
   // bit. A later word test of that word finds the single-bit error, counts it as an online CE
@@ -826,13 +826,21 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
     for (int trial = 0; trial < 40; trial++)
       foreach (list[k]) begin
         int unsigned c = list[k];
-        int position = last_logged_word(c);
-        int unsigned words = cfg.shape[c].words;
-        int unsigned t = position < 0 ? 0 : (position + 1 + trial % 2) % words;
+        int position;
+        int unsigned t;
         bit seen = 1'b0;
-        foreach (targets[c][j]) if (targets[c][j] == t) seen = 1'b1;
-        if (seen) continue;
         kit.arm(c, $urandom_range(board(c).lanes - 1), 2'b01, random_pos(c), 0);
+        // The word under test now, or the next one, written at once
+        position = last_logged_word(c);
+        t = position < 0 ? 0 : (position + trial % 2) % cfg.shape[c].words;
+        foreach (targets[c][j]) if (targets[c][j] == t) seen = 1'b1;
+        if (seen) t = (t + cfg.shape[c].words / 2) % cfg.shape[c].words;
+        seen = 1'b0;
+        foreach (targets[c][j]) if (targets[c][j] == t) seen = 1'b1;
+        if (seen) begin
+          kit.arm(c, 0, 2'b00, 0, 0);
+          continue;
+        end
         kit.write(c, t, kit.random_data());
         kit.quiesce();
         targets[c].push_back(t);
@@ -896,7 +904,7 @@ class amb_test_ecc_inject extends amb_ecc_test_base;
       log_on(c, 1'b0);
       foreach (targets[c][j]) kit.read(c, targets[c][j]);
     end
-    info($sformatf("%0d injected writes to the engine's next word met its hold window, %0d injected errors were corrected by a later word test",
+    info($sformatf("%0d injected writes to the word under online test met its hold window, %0d injected errors were corrected by a later word test",
                    held, corrected));
     kit.quiesce();
     check(held != 0, "no injected write met a held word");

@@ -580,14 +580,10 @@ module amb_collar_port
 
     assign first_data = ret_fixed;
 
-    // Logical word address of each read in flight
+    // Logical word address of each read in flight, shifted in at stage 0
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_addr_q <= '0;
-      end else begin
-        rd_addr_q[0] <= rd_log_addr[AddrW-1:0];
-        for (int s = 1; s < Lat; s++) rd_addr_q[s] <= rd_addr_q[s-1];
-      end
+      if (!rst_n) rd_addr_q <= '0;
+      else rd_addr_q <= (Lat * AddrW)'({rd_addr_q, rd_log_addr[AddrW-1:0]});
     end
 
     // Lowest lane of the reported class

@@ -237,83 +237,43 @@ module tb_amb_collar_port_harness
   endfunction
 
   // REFERENCE CODE
-  // Written from the code definition: the column of data bit i is the table value, check bit j
-  // has the unit column, and the syndrome is the XOR of the columns of the stored ones.
+  // A shape without ECC passes its data bits through.
+  localparam amb_ecc_e RefCode = Ecc ? SHAPE.ecc : ECC_D16;
+  localparam int unsigned RefDataW = Lanes * ecc_data_w(RefCode);
+  localparam int unsigned RefCodeW = Lanes * (ecc_data_w(RefCode) + ecc_check_w(RefCode));
+
+  typedef amb_ecc_ref_pkg::amb_ecc_ref#(RefCode, Lanes) code_ref;
+
   typedef struct {
     logic [FuncW-1:0] data;
     logic corrected;
     logic uncorrectable;
-    int unsigned lane;  // lowest lane of the reported class
+    int unsigned lane;
     logic [ECC_SYN_W-1:0] syndrome;
   } decoded_t;
 
   function automatic logic [ECC_SYN_W-1:0] code_column(int unsigned i);
-    if (i >= LaneDataW) return ECC_SYN_W'(1) << (i - LaneDataW);
-    case (SHAPE.ecc)
-      ECC_D16: return ECC_SYN_W'(amb_ecc_pkg::ECC_H16[i%16]);
-      ECC_D32: return ECC_SYN_W'(amb_ecc_pkg::ECC_H32[i%32]);
-      ECC_D64: return ECC_SYN_W'(amb_ecc_pkg::ECC_H64[i%64]);
-      default: return ECC_SYN_W'(amb_ecc_pkg::ECC_H128[i%128]);
-    endcase
-  endfunction
-
-  function automatic logic [ECC_SYN_W-1:0] lane_syndrome(logic [LaneW-1:0] stored);
-    logic [ECC_SYN_W-1:0] syndrome;
-    syndrome = '0;
-    for (int i = 0; i < int'(LaneW); i++) if (stored[i]) syndrome ^= code_column(i);
-    return syndrome;
+    return code_ref::column(i);
   endfunction
 
   // Stored bits of a functional data word, every lane
   function automatic logic [DataW-1:0] encode(logic [FuncW-1:0] data);
-    logic [DataW-1:0] word;
-    logic [LaneW-1:0] lane;
     if (!Ecc) return DataW'(data);
-    for (int l = 0; l < int'(Lanes); l++) begin
-      lane = '0;
-      lane[LaneDataW-1:0] = data[l*LaneDataW+:LaneDataW];
-      lane = lane | (LaneW'(lane_syndrome(lane)) << LaneDataW);
-      word[l*LaneW+:LaneW] = lane;
-    end
-    return word;
+    return DataW'(code_ref::encode(RefDataW'(data)));
   endfunction
 
   function automatic decoded_t decode(logic [DataW-1:0] word);
+    code_ref::decoded_t value;
     decoded_t result;
-    logic [LaneW-1:0] lane;
-    logic [ECC_SYN_W-1:0] syndrome;
-    logic found;
-    logic [Lanes-1:0] ce;
-    logic [Lanes-1:0] ue;
-    logic [Lanes-1:0][ECC_SYN_W-1:0] syndromes;
     result = '{default: '0};
-    if (!Ecc) begin
-      result.data = FuncW'(word);
-      return result;
-    end
-    for (int l = 0; l < int'(Lanes); l++) begin
-      lane = word[l*LaneW+:LaneW];
-      syndrome = lane_syndrome(lane);
-      found = 1'b0;
-      for (int i = 0; i < int'(LaneW); i++) begin
-        if (!found && (syndrome != '0) && (code_column(i) == syndrome)) begin
-          lane[i] = !lane[i];
-          found   = 1'b1;
-        end
-      end
-      ce[l] = found;
-      ue[l] = (syndrome != '0) && !found;
-      syndromes[l] = syndrome;
-      result.data[l*LaneDataW+:LaneDataW] = lane[LaneDataW-1:0];
-    end
-    result.corrected = |ce;
-    result.uncorrectable = |ue;
-    for (int l = int'(Lanes) - 1; l >= 0; l--) begin
-      if (result.uncorrectable ? ue[l] : ce[l]) begin
-        result.lane = l;
-        result.syndrome = syndromes[l];
-      end
-    end
+    result.data = FuncW'(word);
+    if (!Ecc) return result;
+    value = code_ref::decode(RefCodeW'(word));
+    result.data = FuncW'(value.data);
+    result.corrected = value.corrected;
+    result.uncorrectable = value.uncorrectable;
+    result.lane = value.lane;
+    result.syndrome = value.syndrome;
     return result;
   endfunction
 

@@ -1,4 +1,4 @@
-// Behavioural macro for the online bench: read latency, read-first 1R1W, stuck cells, counters.
+// Behavioural macro for the online bench: read latency, read-first 1R1W, stuck and flipped cells, counters.
 module amb_online_tb_sram
   import amb_pkg::*;
 #(
@@ -53,6 +53,11 @@ module amb_online_tb_sram
     stuck_mask[addr][index] = 1'b1;
     stuck_value[addr][index] = value;
     cells[addr][index] = value;
+  endfunction
+
+  // A soft error: the cell holds the other value until it is written
+  function automatic void flip(int unsigned addr, int unsigned index);
+    cells[addr][index] = !cells[addr][index];
   endfunction
 
   function automatic logic [IO_W-1:0] sense(int unsigned addr);

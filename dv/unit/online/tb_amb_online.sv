@@ -1,8 +1,8 @@
-// Online transparent test unit bench: four port shapes under random traffic and directed cases.
+// Online test unit bench: seven port shapes, three with ECC, random traffic and directed cases.
 module tb_amb_online;
   import amb_pkg::*;
 
-  localparam int unsigned Harnesses = 4;
+  localparam int unsigned Harnesses = 7;
 
   // Shapes under test
   localparam amb_shape_t ShapeSp1 = make_shape(96, 32, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0);
@@ -11,6 +11,16 @@ module tb_amb_online;
   );
   localparam amb_shape_t ShapeDual1 = make_shape(64, 24, PORT_1R1W, 1, 1, 0, 0, 8, BIRA_WORD, 0);
   localparam amb_shape_t ShapeDual2 = make_shape(128, 39, PORT_1R1W, 2, 2, 1, 1, 0, BIRA_ESP, 0);
+  // ECC shapes: several lanes with spares, several lanes with the CAM, one whole-word lane
+  localparam amb_shape_t ShapeEccSp = with_ecc(
+      make_shape(128, 78, PORT_SP, 2, 2, 1, 1, 0, BIRA_ESP, 0), ECC_D32
+  );
+  localparam amb_shape_t ShapeEccDual = with_ecc(
+      make_shape(64, 66, PORT_1R1W, 1, 1, 0, 0, 8, BIRA_WORD, 0), ECC_D16
+  );
+  localparam amb_shape_t ShapeEccWhole = with_ecc(
+      with_whole_word(make_shape(64, 72, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0)), ECC_D64
+  );
 
   logic clk;
   logic [Harnesses-1:0] done;
@@ -70,6 +80,45 @@ module tb_amb_online;
       .done      (done[3]),
       .errors    (errors[3]),
       .worst_wait(worst[3])
+  );
+
+  tb_amb_online_harness #(
+      .SHAPE (ShapeEccSp),
+      .SEED  (25),
+      .REPAIR(1'b1),
+      .CYCLES(24000),
+      .NAME  ("ecc_sp_lat2_128x78_d32_repaired")
+  ) u_ecc_sp (
+      .clk       (clk),
+      .done      (done[4]),
+      .errors    (errors[4]),
+      .worst_wait(worst[4])
+  );
+
+  tb_amb_online_harness #(
+      .SHAPE (ShapeEccDual),
+      .SEED  (26),
+      .REPAIR(1'b1),
+      .CYCLES(16000),
+      .NAME  ("ecc_1r1w_lat1_64x66_d16_cam")
+  ) u_ecc_dual (
+      .clk       (clk),
+      .done      (done[5]),
+      .errors    (errors[5]),
+      .worst_wait(worst[5])
+  );
+
+  tb_amb_online_harness #(
+      .SHAPE (ShapeEccWhole),
+      .SEED  (27),
+      .REPAIR(1'b0),
+      .CYCLES(16000),
+      .NAME  ("ecc_sp_lat1_64x72_d64_whole")
+  ) u_ecc_whole (
+      .clk       (clk),
+      .done      (done[6]),
+      .errors    (errors[6]),
+      .worst_wait(worst[6])
   );
 
   initial begin

@@ -30,6 +30,16 @@ module tb_amb_online_harness
   localparam bit Dual = (SHAPE.port == PORT_1R1W);
   localparam int unsigned SkipIo = 5;  // IO taken out of the data path when a column is repaired
   localparam logic [31:0] MisrPoly = 32'h0040_0007;
+  // ECC lanes; a shape without ECC is one lane of plain data bits
+  localparam bit Ecc = shape_has_ecc(SHAPE);
+  localparam int unsigned FuncW = shape_func_w(SHAPE);
+  localparam int unsigned FuncLat = shape_func_lat(SHAPE);
+  localparam int unsigned Lanes = shape_lanes(SHAPE);
+  localparam int unsigned LaneW = Ecc ? shape_lane_w(SHAPE) : DataW;
+  localparam int unsigned LaneBytes = Ecc ? ecc_data_w(SHAPE.ecc) / 8 : BeW;
+  localparam amb_ecc_e RefCode = Ecc ? SHAPE.ecc : ECC_D16;
+  localparam int unsigned RefDataW = Lanes * ecc_data_w(RefCode);
+  localparam int unsigned RefCodeW = Lanes * (ecc_data_w(RefCode) + ecc_check_w(RefCode));
 
   // DUT SIGNALS
   logic rst_n;
@@ -63,6 +73,10 @@ module tb_amb_online_harness
   logic [MAX_RAW_ADDR_W-1:0] online_err_addr;
   logic [31:0] online_misr_exp;
   logic [31:0] online_misr_obs;
+  amb_ecc_inject_t inject;
+  logic inject_armed;
+  logic inject_taken;
+  amb_ecc_event_t ecc_event;
 
   amb_collar_port #(
       .SHAPE(SHAPE)
@@ -102,10 +116,10 @@ module tb_amb_online_harness
       .online_err_addr (online_err_addr),
       .online_misr_exp (online_misr_exp),
       .online_misr_obs (online_misr_obs),
-      .inject          ('0),
-      .inject_armed    (1'b0),
-      .inject_taken    (),
-      .ecc_event       ()
+      .inject          (inject),
+      .inject_armed    (inject_armed),
+      .inject_taken    (inject_taken),
+      .ecc_event       (ecc_event)
   );
 
   amb_online_tb_sram #(
@@ -210,14 +224,86 @@ module tb_amb_online_harness
   endfunction
 
   // REFERENCE
+  // Stored bits of every word. On an ECC shape a write stores the codeword of its lanes.
   logic [DataW-1:0] ref_mem[Words];
 
+  typedef amb_ecc_ref_pkg::amb_ecc_ref#(RefCode, Lanes) code_ref;
+
+  function automatic logic [Lanes-1:0] lane_enables(logic [MAX_BE_W-1:0] be);
+    logic [Lanes-1:0] enables;
+    for (int l = 0; l < int'(Lanes); l++) enables[l] = SHAPE.whole_word || be[l*LaneBytes];
+    return enables;
+  endfunction
+
+  function automatic logic [MAX_BE_W-1:0] lane_bytes(logic [Lanes-1:0] enables);
+    logic [MAX_BE_W-1:0] be;
+    be = '0;
+    for (int b = 0; b < int'(Lanes * LaneBytes); b++) be[b] = enables[b/LaneBytes];
+    return be;
+  endfunction
+
+  function automatic logic [DataW-1:0] encode(logic [DataW-1:0] data);
+    if (!Ecc) return data;
+    return DataW'(code_ref::encode(RefDataW'(data)));
+  endfunction
+
+  // A write of the enabled bytes, or lanes, with the injected inversions
   function automatic logic [DataW-1:0] merge(logic [DataW-1:0] base, logic [DataW-1:0] data,
-                                             logic [MAX_BE_W-1:0] be);
+                                             logic [MAX_BE_W-1:0] be, logic [DataW-1:0] invert);
     logic [DataW-1:0] value;
+    logic [DataW-1:0] code;
+    logic [Lanes-1:0] enables;
     value = base;
-    for (int i = 0; i < int'(DataW); i++) if (be[i/8]) value[i] = data[i];
+    if (Ecc) begin
+      enables = lane_enables(be);
+      code = encode(data) ^ invert;
+      for (int i = 0; i < int'(DataW); i++) if (enables[i/LaneW]) value[i] = code[i];
+    end else begin
+      for (int i = 0; i < int'(DataW); i++) if (be[i/8]) value[i] = data[i];
+    end
     return value;
+  endfunction
+
+  // Stored bits that the armed injection inverts in a write with these byte enables
+  function automatic logic [DataW-1:0] inject_bits(logic [MAX_BE_W-1:0] be);
+    logic [DataW-1:0] bits;
+    bits = '0;
+    if (Ecc && inject_armed && (int'(inject.lane) < int'(Lanes)) && lane_enables(
+            be
+        ) [inject.lane]) begin
+      for (int p = 0; p < 2; p++) begin
+        if (inject.pos_valid[p]) bits[int'(inject.lane)*LaneW+int'(inject.pos[p])] = 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  typedef struct {
+    logic [FuncW-1:0] data;
+    logic corrected;
+    logic uncorrectable;
+    int unsigned lane;
+    logic [ECC_SYN_W-1:0] syndrome;
+  } decoded_t;
+
+  function automatic decoded_t decode(logic [DataW-1:0] word);
+    code_ref::decoded_t value;
+    decoded_t result;
+    result = '{default: '0};
+    result.data = FuncW'(word);
+    if (!Ecc) return result;
+    value = code_ref::decode(RefCodeW'(word));
+    result.data = FuncW'(value.data);
+    result.corrected = value.corrected;
+    result.uncorrectable = value.uncorrectable;
+    result.lane = value.lane;
+    result.syndrome = value.syndrome;
+    return result;
+  endfunction
+
+  function automatic logic [DataW-1:0] fix(logic [DataW-1:0] word);
+    if (!Ecc) return word;
+    return DataW'(code_ref::fix(RefCodeW'(word)));
   endfunction
 
   function automatic logic [31:0] fold(logic [DataW-1:0] word);
@@ -254,6 +340,29 @@ module tb_amb_online_harness
   } read_t;
 
   read_t reads[$];
+
+  // The first read of a word saves it with its correctable lanes corrected. Until it returns,
+  // reads of the lanes that no write has touched still see the macro.
+  typedef struct {
+    longint unsigned due;
+    int unsigned addr;
+    logic [Lanes-1:0] written;
+  } first_t;
+
+  typedef struct {
+    longint unsigned due;
+    int unsigned addr;
+    decoded_t result;
+  } online_event_t;
+
+  first_t firsts[$];
+  online_event_t online_events[$];
+  int unsigned func_events;
+  int unsigned online_ce;
+  int unsigned online_ue;
+  int unsigned injections_taken;
+  int unsigned window_injections;
+  amb_ecc_event_t last_online_event;
   longint unsigned cycle;
   int unsigned reads_checked;
   int unsigned writes_taken;
@@ -323,8 +432,11 @@ module tb_amb_online_harness
     held_now = probe_held || probe_first;
     if (!rst_n) begin
       reads.delete();
+      firsts.delete();
+      online_events.delete();
       if (func_rsp.rd_ready || func_rsp.wr_ready || func_rsp.rd_valid)
         error("port active in reset");
+      if (inject_taken || ecc_event.valid) error("ECC outputs active in reset");
     end else begin
       if (!Dual && (func_rsp.rd_ready != func_rsp.wr_ready)) error("SP readies differ");
       history.push_back($sformatf(
@@ -372,6 +484,16 @@ module tb_amb_online_harness
               ref_mem[probe_addr]
               ));
 
+      // The first read: the expected online error, and the save that corrects the word
+      if (probe_first) begin
+        decoded_t result;
+        result = decode(ref_mem[probe_addr]);
+        if (result.corrected || result.uncorrectable)
+          online_events.push_back('{due: cycle + FuncLat, addr: int'(probe_addr), result: result
+                                  });
+        firsts.push_back('{due: cycle + Lat, addr: int'(probe_addr), written: '0});
+      end
+
       // A functional write to the held word never reaches a macro in the window
       if (held_now && mem_req.wr_en && !probe_invert && !probe_restore && !in_spare_row(
               probe_addr
@@ -405,7 +527,7 @@ module tb_amb_online_harness
           error($sformatf("read of %0d waited %0d cycles", rd_req_addr, waited));
           show_history();
         end
-        reads.push_back('{due: cycle + Lat, data: ref_mem[rd_req_addr], addr: rd_req_addr});
+        reads.push_back('{due: cycle + FuncLat, data: ref_mem[rd_req_addr], addr: rd_req_addr});
         if (probe_held && (rd_req_addr == int'(probe_addr))) begin
           cover_rd[phase_now()]++;
           window_reads++;
@@ -424,9 +546,36 @@ module tb_amb_online_harness
           cover_wr[phase_now()]++;
           window_writes++;
         end
-        ref_mem[wr_req_addr] = merge(ref_mem[wr_req_addr], wr_req_data, wr_req_be);
+        begin
+          logic [DataW-1:0] invert;
+          invert = inject_bits(wr_req_be);
+          if (inject_taken != (invert != '0))
+            error($sformatf("write of %0d: injection taken %0d", wr_req_addr, inject_taken));
+          if (invert != '0) begin
+            injections_taken++;
+            if (held_now && (wr_req_addr == int'(probe_addr))) window_injections++;
+            inject_armed <= 1'b0;
+          end
+          ref_mem[wr_req_addr] = merge(ref_mem[wr_req_addr], wr_req_data, wr_req_be, invert);
+        end
+        foreach (firsts[k]) begin
+          if (firsts[k].addr == wr_req_addr) firsts[k].written |= lane_enables(wr_req_be);
+        end
         writes_taken++;
         wr_taken <= 1'b1;
+      end else if (inject_taken) begin
+        error("injection taken with no functional write");
+      end
+
+      // From the cycle after the first read returns, the unwritten lanes read corrected
+      if ((firsts.size() != 0) && (firsts[0].due == cycle)) begin
+        first_t first;
+        logic [DataW-1:0] fixed;
+        first = firsts.pop_front();
+        fixed = fix(ref_mem[first.addr]);
+        for (int i = 0; i < int'(DataW); i++) begin
+          if (!first.written[i/LaneW]) ref_mem[first.addr][i] = fixed[i];
+        end
       end
 
       // Read data returns exactly after the macro latency
@@ -435,21 +584,56 @@ module tb_amb_online_harness
           error("read data with no read outstanding");
         end else begin
           read_t expect_read;
+          decoded_t expect_data;
           expect_read = reads.pop_front();
+          expect_data = decode(expect_read.data);
           if (expect_read.due != cycle)
             error($sformatf(
                   "read of %0d returned at %0d, due %0d", expect_read.addr, cycle, expect_read.due
                   ));
-          if (func_rsp.rd_data != MAX_DATA_W'(expect_read.data))
+          if (func_rsp.rd_data != MAX_DATA_W'(expect_data.data))
             error($sformatf(
                   "read of %0d gave %h, expected %h",
                   expect_read.addr,
                   func_rsp.rd_data,
-                  expect_read.data
+                  expect_data.data
                   ));
+          if ((func_rsp.rd_corrected != expect_data.corrected) ||
+              (func_rsp.rd_uncorrectable != expect_data.uncorrectable))
+            error($sformatf(
+                  "read of %0d flagged corrected %0d uncorrectable %0d, expected %0d %0d",
+                  expect_read.addr,
+                  func_rsp.rd_corrected,
+                  func_rsp.rd_uncorrectable,
+                  expect_data.corrected,
+                  expect_data.uncorrectable
+                  ));
+          if (ecc_event.valid != (expect_data.corrected || expect_data.uncorrectable))
+            error($sformatf("read of %0d: ECC event %0d", expect_read.addr, ecc_event.valid));
+          else if (ecc_event.valid) check_event(ecc_event, 1'b0, expect_read.addr, expect_data);
+          if (ecc_event.valid) func_events++;
           reads_checked++;
         end
       end
+      // Online errors of first reads, registered like the read data
+      if ((online_events.size() != 0) && (online_events[0].due == cycle)) begin
+        online_event_t expect_event;
+        expect_event = online_events.pop_front();
+        if (!ecc_event.valid || !ecc_event.online)
+          error($sformatf("first read of %0d: no online ECC event", expect_event.addr));
+        else check_event(ecc_event, 1'b1, expect_event.addr, expect_event.result);
+        if (expect_event.result.uncorrectable) online_ue++;
+        else online_ce++;
+        last_online_event = ecc_event;
+      end else if (ecc_event.valid && ecc_event.online) begin
+        error($sformatf("online ECC event at %0d with no first-read error", ecc_event.addr));
+      end
+      if (!func_rsp.rd_valid && ecc_event.valid && !ecc_event.online)
+        error("functional ECC event with no read data");
+      if (!Ecc && (inject_taken || ecc_event.valid || func_rsp.rd_corrected ||
+                   func_rsp.rd_uncorrectable))
+        error("ECC output set on a shape without ECC");
+
       if ((reads.size() != 0) && (reads[0].due < cycle)) begin
         error($sformatf("read of %0d due at %0d never returned", reads[0].addr, reads[0].due));
         void'(reads.pop_front());
@@ -471,6 +655,26 @@ module tb_amb_online_harness
     end
     cycle++;
   end
+
+  task automatic check_event(amb_ecc_event_t got, logic online_read, int unsigned addr,
+                             decoded_t result);
+    if ((got.online != online_read) || (got.ue != result.uncorrectable) ||
+        (int'(got.addr) != addr) || (int'(got.lane) != result.lane) ||
+        (got.syndrome != result.syndrome))
+      error($sformatf(
+            "event online %0d ue %0d address %0d lane %0d syndrome %h, expected %0d %0d %0d %0d %h",
+            got.online,
+            got.ue,
+            got.addr,
+            got.lane,
+            got.syndrome,
+            online_read,
+            result.uncorrectable,
+            addr,
+            result.lane,
+            result.syndrome
+            ));
+  endtask
 
   // DRIVER
   task automatic drive();
@@ -502,8 +706,20 @@ module tb_amb_online_harness
     roll = rnd() % 10;
     if (roll == 0) return '0;
     if (roll < 4) return '1;
+    if (Ecc) return lane_bytes(Lanes'(rnd()));
     return MAX_BE_W'(rnd());
   endfunction
+
+  // Now and then an injection of one or two positions in a random lane
+  task automatic maybe_arm();
+    if (Ecc && !inject_armed && (rnd() % 64 == 0)) begin
+      inject.lane = ECC_LANE_W'(rnd() % Lanes);
+      inject.pos_valid = (rnd() % 2 == 0) ? 2'b01 : 2'b11;
+      inject.pos[0] = ECC_POS_W'(rnd() % LaneW);
+      inject.pos[1] = ECC_POS_W'(rnd() % LaneW);
+      inject_armed = 1'b1;
+    end
+  endtask
 
   task automatic new_read(int unsigned addr);
     rd_pend = 1'b1;
@@ -526,6 +742,7 @@ module tb_amb_online_harness
     if (wr_taken) wr_pend = 1'b0;
     rd_taken = 1'b0;
     wr_taken = 1'b0;
+    if (load > 0) maybe_arm();
     if (load > 0) begin
       if (Dual) begin
         if (!rd_pend && (rnd() % 100 < load)) new_read(pick_addr());
@@ -681,6 +898,95 @@ module tb_amb_online_harness
     settle();
   endtask
 
+  // ECC CASES
+  task automatic flip_stored(int unsigned addr, int unsigned index);
+    if (in_spare_row(addr)) u_spare.flip(addr % Mux, io_of(index));
+    else u_main.flip(phys_row(addr) * Mux + addr % Mux, io_of(index));
+    ref_mem[addr][index] = !ref_mem[addr][index];
+  endtask
+
+  // Passes of the online test over clean memory but for the word under test
+  task automatic run_passes(int unsigned passes);
+    int unsigned passes_before;
+    int unsigned guard;
+    passes_before = passes_seen;
+    online_set(1'b1, 0, 0);
+    guard = 0;
+    while ((passes_seen - passes_before < passes) && guard < Words * 40 * passes) begin
+      step(0);
+      guard++;
+    end
+    online_stop();
+    settle();
+    if (passes_seen - passes_before < passes) error("online passes never completed");
+  endtask
+
+  task automatic ecc_cases();
+    int unsigned addr;
+    int unsigned index;
+    int unsigned other;
+    int unsigned ce_before;
+    int unsigned ue_before;
+    int unsigned events_before;
+    logic [DataW-1:0] clean;
+
+    step(0);
+    inject_armed = 1'b0;
+    fill_words();
+    addr = rnd() % Words;
+    while (in_cam(addr)) addr = (addr + 1) % Words;
+    clean = ref_mem[addr];
+
+    // A soft error in one stored bit: reported once by the first read, then corrected in
+    // memory by the restore
+    index = rnd() % DataW;
+    flip_stored(addr, index);
+    ce_before = online_ce;
+    ue_before = online_ue;
+    run_passes(2);
+    if (online_ce != ce_before + 1 || online_ue != ue_before)
+      error($sformatf(
+            "soft error: %0d corrected and %0d uncorrectable online errors",
+            online_ce - ce_before,
+            online_ue - ue_before
+            ));
+    if (last_online_event.ue || int'(last_online_event.addr) != addr ||
+        int'(last_online_event.lane) != index / LaneW ||
+        last_online_event.syndrome != code_ref::column(
+            index % LaneW
+        ))
+      error("soft error: wrong online event");
+    if (backdoor(addr) != clean) error("soft error not corrected in memory by the restore");
+    check_clean("soft error");
+
+    // Two in one lane: uncorrectable on every pass, written back as read
+    other = index / LaneW * LaneW + (index % LaneW + 1 + rnd() % (LaneW - 1)) % LaneW;
+    flip_stored(addr, index);
+    flip_stored(addr, other);
+    ue_before = online_ue;
+    run_passes(2);
+    if (online_ue < ue_before + 2) error("two-bit error not reported on every pass");
+    if (!last_online_event.ue || int'(last_online_event.addr) != addr ||
+        int'(last_online_event.lane) != index / LaneW)
+      error("two-bit error: wrong online event");
+    clean[index] = !clean[index];
+    clean[other] = !clean[other];
+    if (backdoor(addr) != clean) error("two-bit error not written back as read");
+    check_clean("two-bit error");
+
+    // The functional read reports it, and a write of the word clears it
+    events_before = func_events;
+    step(0);
+    new_read(addr);
+    drive();
+    settle();
+    if (func_events != events_before + 1) error("two-bit error not reported by a functional read");
+    step(0);
+    new_write(addr, rnd_data(), '1);
+    drive();
+    settle();
+  endtask
+
   // SEQUENCE
   initial begin
     int unsigned addr;
@@ -717,6 +1023,13 @@ module tb_amb_online_harness
     misr_model = '0;
     misr_next_addr = 0;
     func_req = '0;
+    inject = '0;
+    inject_armed = 1'b0;
+    func_events = 0;
+    online_ce = 0;
+    online_ue = 0;
+    injections_taken = 0;
+    window_injections = 0;
     for (int p = 0; p < PH_COUNT; p++) begin
       cover_wr[p] = 0;
       cover_rd[p] = 0;
@@ -922,6 +1235,9 @@ module tb_amb_online_harness
     read_back("after stops");
     check_clean("stops");
 
+    // ECC: first reads that find a soft error or a two-bit error
+    if (Ecc) ecc_cases();
+
     // Full read-back and physical placement after everything above
     if (u_main.errors + u_spare.errors != 0) error("macro model errors");
 
@@ -1000,6 +1316,14 @@ module tb_amb_online_harness
         "%s: worst wait %0d, waits 0/1/2/3+ %0d/%0d/%0d/%0d, %0d word tests, %0d reads, %0d writes",
         NAME, worst_wait, wait_hist[0], wait_hist[1], wait_hist[2], wait_hist[3], word_tests,
         reads_checked, writes_taken);
+    if (Ecc) begin
+      $display(
+          "%s: %0d injections, %0d into the held word, %0d functional and %0d/%0d online ECC errors",
+          NAME, injections_taken, window_injections, func_events, online_ce, online_ue);
+      if (injections_taken == 0 || window_injections == 0 || func_events == 0 || online_ce == 0 ||
+          online_ue == 0)
+        error("random traffic left an ECC case unseen");
+    end
     $display("%s: %0d window writes and %0d window reads of the held word, %0d errors", NAME,
              window_writes, window_reads, errors);
     done = 1'b1;

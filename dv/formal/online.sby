@@ -11,12 +11,22 @@ read_sp2 read bounded
 wait_sp2 wait
 wait_sp1 wait
 wait_dual1 wait
+restore_ecc1 restore ecc_bounded
+read_ecc1 read ecc_bounded
+read_ecc_dual1 read ecc_bounded
+restore_ecc_dual1 restore ecc_bounded
+cover_ecc1 cover
+cover_ecc_dual1 cover
+wait_ecc1 wait
+wait_ecc_dual1 wait
 
 [options]
 wait: mode prove
 proved: mode prove
 bounded: mode bmc
 bounded: depth 12
+ecc_bounded: mode bmc
+ecc_bounded: depth 10
 cover: mode cover
 cover: depth 20
 
@@ -24,40 +34,60 @@ cover: depth 20
 wait: abc pdr
 proved: abc pdr
 bounded: abc bmc3
+ecc_bounded: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
 wait_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-wait_sp1: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+wait_sp1: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 wait_sp2: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-wait_sp2: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+wait_sp2: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 wait_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-wait_dual1: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+wait_dual1: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 read_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-read_sp1: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+read_sp1: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 read_sp2: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-read_sp2: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+read_sp2: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 read_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-read_dual1: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+read_dual1: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 restore_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-restore_sp1: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+restore_sp1: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 restore_sp2: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-restore_sp2: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+restore_sp2: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 restore_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-restore_dual1: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+restore_dual1: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 cover_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-cover_sp1: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+cover_sp1: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=1 -G DUAL=0 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 cover_sp2: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-cover_sp2: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+cover_sp2: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=2 -G DUAL=0 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 cover_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
-cover_dual1: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+cover_dual1: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=1 -G DUAL=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+wait_ecc1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_ecc_enc.sv amb_ecc_dec.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+wait_ecc1: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=1 -G DUAL=0 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+wait_ecc_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_ecc_enc.sv amb_ecc_dec.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+wait_ecc_dual1: read_slang -D FORMAL -D CHECK_WAIT --top amb_online_formal -G LATENCY=1 -G DUAL=1 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+read_ecc1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_ecc_enc.sv amb_ecc_dec.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+read_ecc1: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=1 -G DUAL=0 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+read_ecc_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_ecc_enc.sv amb_ecc_dec.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+read_ecc_dual1: read_slang -D FORMAL -D CHECK_READ --top amb_online_formal -G LATENCY=1 -G DUAL=1 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+restore_ecc1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_ecc_enc.sv amb_ecc_dec.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+restore_ecc1: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=1 -G DUAL=0 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+restore_ecc_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_ecc_enc.sv amb_ecc_dec.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+restore_ecc_dual1: read_slang -D FORMAL -D CHECK_RESTORE --top amb_online_formal -G LATENCY=1 -G DUAL=1 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+cover_ecc1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_ecc_enc.sv amb_ecc_dec.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+cover_ecc1: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=1 -G DUAL=0 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
+cover_ecc_dual1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=1 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_ecc_enc.sv amb_ecc_dec.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv
+cover_ecc_dual1: read_slang -D FORMAL -D CHECK_COVER --top amb_online_formal -G LATENCY=1 -G DUAL=1 -G ECC=1 amb_ecc_pkg.sv amb_pkg.sv amb_online_check.sv amb_online_formal.sv
 prep -top amb_online_formal
 
 [files]
+../../rtl/pkg/amb_ecc_pkg.sv
 ../../rtl/pkg/amb_pkg.sv
 ../../rtl/collar/amb_addr_scramble.sv
 ../../rtl/collar/amb_word_cam.sv
 ../../rtl/collar/amb_repair_steer.sv
+../../rtl/collar/amb_ecc_enc.sv
+../../rtl/collar/amb_ecc_dec.sv
 ../../rtl/collar/amb_transparent.sv
 ../../rtl/collar/amb_collar_port.sv
 online/amb_online_shell.sv

@@ -4,17 +4,19 @@ module amb_online_formal
 #(
     parameter  int unsigned LATENCY = 1,
     parameter  bit          DUAL    = 1'b0,
+    parameter  bit          ECC     = 1'b0,
     localparam int unsigned DataW   = 16,
+    localparam int unsigned StoredW = ECC ? 22 : 16,
     localparam int unsigned AddrW   = 6
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      online_enable,
-    input logic          [     15:0] online_rate,
-    input logic          [      7:0] online_threshold,
-    input amb_func_req_t             func_req,
-    input logic          [DataW-1:0] other_data,        // macro read data of every other word
-    input logic          [AddrW-1:0] track_addr
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        online_enable,
+    input logic          [       15:0] online_rate,
+    input logic          [        7:0] online_threshold,
+    input amb_func_req_t               func_req,
+    input logic          [StoredW-1:0] other_data,        // macro read data of every other word
+    input logic          [  AddrW-1:0] track_addr
 );
 
   // DESIGN UNDER PROOF
@@ -32,6 +34,7 @@ module amb_online_formal
     online.steal_threshold = online_threshold;
   end
 
+  // The shell is elaborated on its own with the same parameters, so it is named bare here.
   amb_online_shell dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -48,15 +51,15 @@ module amb_online_formal
   // Only the tracked word is stored. A read of any other word returns free data, which the proof
   // treats as any value the macro might hold. A read of the word written in the same cycle returns
   // the old word.
-  logic [DataW-1:0] stored;
-  logic [LATENCY-1:0][DataW-1:0] rd_data_q;
-  logic [DataW-1:0] stored_mask;
+  logic [StoredW-1:0] stored;
+  logic [LATENCY-1:0][StoredW-1:0] rd_data_q;
+  logic [StoredW-1:0] stored_mask;
 
-  assign stored_mask = mem_req.wr_mask[DataW-1:0];
+  assign stored_mask = mem_req.wr_mask[StoredW-1:0];
 
   always @(posedge clk) begin
     if (mem_req.wr_en && mem_req.wr_addr[AddrW-1:0] == track_addr) begin
-      stored <= (stored & ~stored_mask) | (mem_req.wr_data[DataW-1:0] & stored_mask);
+      stored <= (stored & ~stored_mask) | (mem_req.wr_data[StoredW-1:0] & stored_mask);
     end
     rd_data_q[0] <= (mem_req.rd_addr[AddrW-1:0] == track_addr) ? stored : other_data;
     for (int s = 1; s < int'(LATENCY); s++) rd_data_q[s] <= rd_data_q[s-1];
@@ -64,14 +67,16 @@ module amb_online_formal
 
   always_comb begin
     mem_rsp = '0;
-    mem_rsp.rd_data[DataW-1:0] = rd_data_q[LATENCY-1];
+    mem_rsp.rd_data[StoredW-1:0] = rd_data_q[LATENCY-1];
   end
 
   // PROPERTIES
   logic port_open;
 
   amb_online_check #(
-      .LATENCY(LATENCY)
+      .LATENCY(LATENCY),
+      .ECC    (ECC),
+      .COLUMNS(amb_ecc_pkg::ECC_H16)
   ) u_check (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -130,7 +135,22 @@ module amb_online_formal
     assume (func_req.wr_addr < 16'(1 << AddrW));
     assume (func_req.wr_data < 144'(1 << DataW));
     assume (func_req.wr_be < 18'(4));
+    if (ECC) assume (func_req.wr_be[0] == func_req.wr_be[1]);
     if (!DUAL) assume (!(func_req.rd_valid && func_req.wr_valid));
+  end
+
+  // With ECC the tracked word starts as a codeword, as software or the key-on test leaves it.
+  if (ECC) begin : g_codeword
+    function automatic logic [5:0] check_bits(input logic [DataW-1:0] data);
+      logic [5:0] check;
+      check = '0;
+      for (int i = 0; i < int'(DataW); i++) if (data[i]) check ^= amb_ecc_pkg::ECC_H16[i];
+      return check;
+    endfunction
+
+    always @(*) begin
+      if (!started) assume (stored == StoredW'({check_bits(stored[DataW-1:0]), stored[DataW-1:0]}));
+    end
   end
 
 endmodule

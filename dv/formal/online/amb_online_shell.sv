@@ -3,7 +3,8 @@ module amb_online_shell
   import amb_pkg::*;
 #(
     parameter int unsigned LATENCY = 1,
-    parameter bit          DUAL    = 1'b0
+    parameter bit          DUAL    = 1'b0,
+    parameter bit          ECC     = 1'b0
 ) (
     input  logic            clk,
     input  logic            rst_n,
@@ -16,10 +17,12 @@ module amb_online_shell
     output logic            online_err
 );
 
-  // 64 words of 16 bits, two byte enables, no spares and no scramble
-  localparam amb_shape_t Shape = make_shape(
-      64, 16, DUAL ? PORT_1R1W : PORT_SP, 1, LATENCY, 0, 0, 0, BIRA_NONE, 0
+  // 64 words of 16 data bits, two byte enables, no spares and no scramble. With ECC the word is
+  // one 16-bit lane of 22 stored bits.
+  localparam amb_shape_t Plain = make_shape(
+      64, ECC ? 22 : 16, DUAL ? PORT_1R1W : PORT_SP, 1, LATENCY, 0, 0, 0, BIRA_NONE, 0
   );
+  localparam amb_shape_t Shape = ECC ? with_ecc(Plain, ECC_D16) : Plain;
 
   amb_mem_req_t                      spare_req;
   logic                              test_busy;

@@ -10,6 +10,8 @@
 // response of the last access in last_err.
 package amb_tb_pkg;
   import amb_pkg::*;
+  import amb_ecc_pkg::*;
+  import amb_model_pkg::*;
 
   // remote_bitbang server (amb_bitbang.c)
   import "DPI-C" function int amb_bitbang_open(input string port_file);
@@ -491,33 +493,133 @@ package amb_tb_pkg;
     endfunction
   endclass
 
+  // ECC CODE
+  // Column of data bit i of a lane, syndrome bit j in bit j
+  function automatic int unsigned tb_ecc_column(input amb_ecc_e e, input int unsigned i);
+    case (e)
+      ECC_D16: return int'(ECC_H16[i]);
+      ECC_D32: return int'(ECC_H32[i]);
+      ECC_D64: return int'(ECC_H64[i]);
+      default: return int'(ECC_H128[i]);
+    endcase
+  endfunction
+
+  // Stored word of functional data: lane l at stored bits l(d+k) up, data low and check bits
+  // high. Check bit j is the XOR of the lane's data bits whose column has bit j set. Without ECC
+  // the data is stored as it is.
+  function automatic amb_word_t tb_ecc_store(input amb_shape_t s,
+                                             input logic [MAX_DATA_W-1:0] data);
+    amb_word_t stored = '0;
+    int unsigned d = ecc_data_w(s.ecc);
+    int unsigned k = ecc_check_w(s.ecc);
+    if (!shape_has_ecc(s)) return amb_word_t'(data);
+    for (int unsigned l = 0; l < shape_lanes(s); l++) begin
+      int unsigned check = 0;
+      for (int unsigned i = 0; i < d; i++) begin
+        stored[l*(d+k)+i] = data[l*d+i];
+        if (data[l*d+i]) check ^= tb_ecc_column(s.ecc, i);
+      end
+      for (int unsigned j = 0; j < k; j++) stored[l*(d+k)+d+j] = check[j];
+    end
+    return stored;
+  endfunction
+
+  // Stored bits of the lanes whose data bits are all set in bits
+  function automatic amb_word_t tb_ecc_store_mask(input amb_shape_t s,
+                                                  input logic [MAX_DATA_W-1:0] bits);
+    amb_word_t mask = '0;
+    int unsigned d = ecc_data_w(s.ecc);
+    int unsigned k = ecc_check_w(s.ecc);
+    if (!shape_has_ecc(s)) return amb_word_t'(bits);
+    for (int unsigned l = 0; l < shape_lanes(s); l++) begin
+      logic [MAX_DATA_W-1:0] lane = ((MAX_DATA_W'(1) << d) - 1) << (l * d);
+      if ((bits & lane) == lane) mask |= ((amb_word_t'(1) << (d + k)) - 1) << (l * (d + k));
+    end
+    return mask;
+  endfunction
+
   // FUNCTIONAL TRAFFIC AND SCOREBOARD
+  localparam int unsigned TB_MAX_LANES = 1 << ECC_LANE_W;
+
+  // What a read of one ECC lane must show: no error, a corrected error (data as written), an
+  // uncorrectable error (data as stored, see amb_ecc_word_t.flip) or anything (data unchecked)
+  typedef enum {
+    ECC_FLAGS_CLEAN,
+    ECC_FLAGS_CE,
+    ECC_FLAGS_UE,
+    ECC_FLAGS_ANY
+  } amb_ecc_flags_e;
+
+  typedef struct {
+    amb_ecc_flags_e lane[TB_MAX_LANES];
+    logic [MAX_DATA_W-1:0] flip;  // data bits that an uncorrectable lane returns inverted
+  } amb_ecc_word_t;
+
   typedef struct {
     bit write;
     int unsigned addr;
     logic [MAX_DATA_W-1:0] data;
     logic [MAX_BE_W-1:0] be;
+    amb_ecc_flags_e ecc_after;  // state of the lanes this write stores
+    logic [MAX_DATA_W-1:0] ecc_flip;
   } amb_func_op_t;
+
+  // Flags a read may and must show
+  typedef struct {
+    bit ce_must;
+    bit ce_may;
+    bit ue_must;
+    bit ue_may;
+  } amb_ecc_expect_t;
 
   typedef struct {
     longint unsigned due;
     int unsigned addr;
     logic [MAX_DATA_W-1:0] expect_data;
     logic [MAX_DATA_W-1:0] known;
+    amb_ecc_expect_t flags;
     bit has_alt;  // 1R1W read that met a write to the same word in its cycle
     logic [MAX_DATA_W-1:0] alt_data;
     logic [MAX_DATA_W-1:0] alt_known;
+    amb_ecc_expect_t alt_flags;
   } amb_func_rd_t;
 
+  // One returned read, kept when read_log_on is set
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned addr;
+    logic [MAX_DATA_W-1:0] data;
+    bit corrected;
+    bit uncorrectable;
+  } amb_func_read_t;
+
+  // On an ECC shape the driver sees F = shape_func_w data bits and the latency shape_func_lat,
+  // and writes whole lanes: a random write sets or clears all byte enables of each lane, and a
+  // directed write's byte enables are widened to whole lanes (a lane with any enable set is
+  // written whole), with the image following the widened enables. A whole-word collar writes
+  // every byte, so its writes are widened to the whole word. Writes on an ECC shape carry
+  // random bits above F, which the collar ignores.
+  //
+  // Every read checks rd_corrected and rd_uncorrectable. They must be 0 on a shape without ECC.
+  // On an ECC shape each lane of each word has an expected state (amb_ecc_flags_e): words the
+  // driver has no entry for take ecc_unwritten (CLEAN unless a test sets it), a write stores
+  // CLEAN in the lanes it writes (or ecc_after of a directed write), and set_ecc_flags() sets
+  // lanes until their next write. A read must show corrected when a lane is CE and
+  // uncorrectable when one is UE, and neither flag unless a lane allows it; an ANY lane allows
+  // both and leaves its data unchecked. forget() clears the entries with the image.
   class amb_func_driver;
     virtual amb_tb_if vif;
     int unsigned idx;
     amb_shape_t shape;
     int unsigned words;
-    int unsigned width;
+    int unsigned width;  // functional data bits
     int unsigned be_w;
-    int unsigned lat;
+    int unsigned lat;  // acceptance to read data
     bit dual;  // 1R1W
+    bit ecc;
+    int unsigned lanes;  // 1 without ECC
+    int unsigned lane_bytes;  // byte enables per lane
+    bit whole_word;
 
     // Traffic knobs
     int unsigned util_pct = 0;  // chance of a new request per port and cycle
@@ -540,6 +642,14 @@ package amb_tb_pkg;
     bit check_order = 1'b0;
     int unsigned same_cycle_pairs = 0;
     int unsigned ordered_pairs = 0;
+
+    // ECC flag expectations
+    amb_ecc_flags_e ecc_unwritten = ECC_FLAGS_CLEAN;
+    amb_ecc_word_t ecc_word[int unsigned];
+    bit read_log_on = 1'b0;
+    amb_func_read_t read_log[$];
+    int unsigned seen_corrected = 0;  // reads returned with rd_corrected
+    int unsigned seen_uncorrectable = 0;
 
     // Shadow of the memory, per byte known or not
     logic [MAX_DATA_W-1:0] mem[int unsigned];
@@ -568,11 +678,132 @@ package amb_tb_pkg;
       this.idx = idx;
       this.shape = shape;
       words = int'(shape.words);
-      width = int'(shape.data_bits);
-      be_w = (width + 7) / 8;
-      lat = int'(shape.read_lat);
+      width = shape_func_w(shape);
+      be_w = shape_func_be_w(shape);
+      lat = shape_func_lat(shape);
       dual = (shape.port == PORT_1R1W);
+      ecc = shape_has_ecc(shape);
+      lanes = shape_lanes(shape);
+      lane_bytes = ecc ? ecc_data_w(shape.ecc) / 8 : be_w;
+      whole_word = shape.whole_word;
       addr_hi = words - 1;
+    endfunction
+
+    function logic [MAX_BE_W-1:0] be_mask();
+      return MAX_BE_W'((MAX_BE_W'(1) << be_w) - 1);
+    endfunction
+
+    // Byte enables of one lane
+    function logic [MAX_BE_W-1:0] lane_be(input int unsigned lane);
+      return MAX_BE_W'(((MAX_BE_W'(1) << lane_bytes) - 1) << (lane * lane_bytes));
+    endfunction
+
+    // The enables a write takes effect with: whole lanes on ECC, every byte on whole-word
+    function logic [MAX_BE_W-1:0] widen_be(input logic [MAX_BE_W-1:0] be);
+      logic [MAX_BE_W-1:0] wide = '0;
+      if (whole_word) return be_mask();
+      if (!ecc) return be & be_mask();
+      for (int unsigned l = 0; l < lanes; l++) if ((be & lane_be(l)) != 0) wide |= lane_be(l);
+      return wide;
+    endfunction
+
+    function bit lane_written(input logic [MAX_BE_W-1:0] be, input int unsigned lane);
+      return (be & lane_be(lane)) != 0;
+    endfunction
+
+    // ECC FLAG EXPECTATIONS
+    function amb_ecc_word_t ecc_entry(input int unsigned addr);
+      amb_ecc_word_t entry;
+      if (ecc_word.exists(addr)) return ecc_word[addr];
+      foreach (entry.lane[l]) entry.lane[l] = ecc_unwritten;
+      entry.flip = '0;
+      return entry;
+    endfunction
+
+    // Lanes of the mask read as what until their next write; flip gives the data bits that an
+    // uncorrectable lane returns inverted (as stored). Only on an ECC shape.
+    function void set_ecc_flags(input int unsigned addr, input logic [TB_MAX_LANES-1:0] lane_mask,
+                                input amb_ecc_flags_e what,
+                                input logic [MAX_DATA_W-1:0] flip = '0);
+      amb_ecc_word_t entry;
+      if (!ecc) begin
+        amb_report::error($sformatf("collar %0d: ECC flags set on a collar without ECC", idx));
+        return;
+      end
+      entry = ecc_entry(addr);
+      for (int unsigned l = 0; l < lanes; l++) begin
+        logic [MAX_DATA_W-1:0] bits = lane_bits(l);
+        if (!lane_mask[l]) continue;
+        entry.lane[l] = what;
+        entry.flip = (entry.flip & ~bits) | (flip & bits);
+      end
+      ecc_word[addr] = entry;
+    endfunction
+
+    function logic [MAX_DATA_W-1:0] lane_bits(input int unsigned lane);
+      return be_bits(lane_be(lane));
+    endfunction
+
+    // What a read of the word must show, with the data bits it returns inverted and the bits
+    // left unchecked
+    function amb_ecc_expect_t ecc_expect(input int unsigned addr,
+                                         output logic [MAX_DATA_W-1:0] flip,
+                                         output logic [MAX_DATA_W-1:0] unchecked);
+      amb_ecc_expect_t e;
+      amb_ecc_word_t entry;
+      e = '{default: 1'b0};
+      flip = '0;
+      unchecked = '0;
+      if (!ecc) return e;
+      entry = ecc_entry(addr);
+      for (int unsigned l = 0; l < lanes; l++) begin
+        case (entry.lane[l])
+          ECC_FLAGS_CE: begin
+            e.ce_must = 1'b1;
+            e.ce_may  = 1'b1;
+          end
+          ECC_FLAGS_UE: begin
+            e.ue_must = 1'b1;
+            e.ue_may = 1'b1;
+            flip |= entry.flip & lane_bits(l);
+          end
+          ECC_FLAGS_ANY: begin
+            e.ce_may = 1'b1;
+            e.ue_may = 1'b1;
+            unchecked |= lane_bits(l);
+          end
+          default: ;
+        endcase
+      end
+      return e;
+    endfunction
+
+    // A write stores ecc_after in the lanes it writes
+    function void ecc_apply_write(input amb_func_op_t op);
+      amb_ecc_word_t entry;
+      if (!ecc) return;
+      entry = ecc_entry(op.addr);
+      for (int unsigned l = 0; l < lanes; l++) begin
+        logic [MAX_DATA_W-1:0] bits = lane_bits(l);
+        if (!lane_written(op.be, l)) continue;
+        entry.lane[l] = op.ecc_after;
+        entry.flip = (entry.flip & ~bits) | (op.ecc_flip & bits);
+      end
+      ecc_word[op.addr] = entry;
+    endfunction
+
+    function string flags_text(input amb_ecc_expect_t e);
+      return $sformatf("corrected %s, uncorrectable %s",
+                       e.ce_must ? "1" : (e.ce_may ? "0 or 1" : "0"),
+                       e.ue_must ? "1" : (e.ue_may ? "0 or 1" : "0"));
+    endfunction
+
+    function bit flags_ok(input amb_ecc_expect_t e, input logic corrected,
+                          input logic uncorrectable);
+      if ($isunknown({corrected, uncorrectable})) return 1'b0;
+      if (corrected ? !e.ce_may : e.ce_must) return 1'b0;
+      if (uncorrectable ? !e.ue_may : e.ue_must) return 1'b0;
+      return 1'b1;
     endfunction
 
     function logic [MAX_DATA_W-1:0] data_mask();
@@ -590,6 +821,19 @@ package amb_tb_pkg;
       mem.delete();
       mem_known.delete();
       mem_written.delete();
+      ecc_word.delete();
+    endfunction
+
+    // The word holds data, with every lane clean, for instance after a test that leaves a known
+    // background
+    function void preset(input int unsigned addr, input logic [MAX_DATA_W-1:0] data);
+      amb_ecc_word_t entry;
+      mem[addr] = data & data_mask();
+      mem_known[addr] = be_mask();
+      if (!ecc) return;
+      foreach (entry.lane[l]) entry.lane[l] = ECC_FLAGS_CLEAN;
+      entry.flip = '0;
+      ecc_word[addr] = entry;
     endfunction
 
     // A core reset keeps the macro contents, but a write accepted just before it may be lost
@@ -615,10 +859,26 @@ package amb_tb_pkg;
 
     function void apply_write(input amb_func_op_t op);
       logic [MAX_DATA_W-1:0] bits;
-      bits = be_bits(op.be);
+      logic [MAX_BE_W-1:0] be;
+      be = widen_be(op.be);
+      bits = be_bits(be);
       mem[op.addr] = (shadow(op.addr) & ~bits) | (op.data & bits);
-      mem_known[op.addr] = (mem_known.exists(op.addr) ? mem_known[op.addr] : '0) | op.be;
+      mem_known[op.addr] = (mem_known.exists(op.addr) ? mem_known[op.addr] : '0) | be;
       mem_written[op.addr] = vif.cycle;
+      op.be = be;
+      ecc_apply_write(op);
+    endfunction
+
+    // Random bits above F for an ECC collar to ignore, held with the request
+    function logic [MAX_DATA_W-1:0] above_func();
+      if (!ecc) return '0;
+      return {$urandom, $urandom, $urandom, $urandom, $urandom} & ~data_mask();
+    endfunction
+
+    // Byte enables as driven: whole lanes on ECC; a whole-word collar gets them as given, since
+    // it ignores them
+    function logic [MAX_BE_W-1:0] driven_be(input logic [MAX_BE_W-1:0] be);
+      return (ecc && !whole_word) ? widen_be(be) : be & be_mask();
     endfunction
 
     function amb_func_op_t random_op(input bit write);
@@ -627,24 +887,37 @@ package amb_tb_pkg;
       op.addr  = $urandom_range(addr_hi, addr_lo);
       for (int k = 0; k < MAX_DATA_W / 32 + 1; k++) op.data[32*k+:32] = $urandom;
       op.data &= data_mask();
-      if (random_be) begin
+      op.data |= above_func();
+      op.be = '1;
+      if (random_be && ecc && !whole_word) begin
         op.be = '0;
+        for (int unsigned l = 0; l < lanes; l++)
+          if ($urandom_range(3, 0) != 0) op.be |= lane_be(l);
+      end else if (random_be) begin
         for (int k = 0; k < MAX_BE_W; k++) op.be[k] = ($urandom_range(3, 0) != 0);
-      end else begin
-        op.be = '1;
       end
-      op.be &= MAX_BE_W'((MAX_BE_W'(1) << be_w) - 1);
+      op.be = driven_be(op.be);
+      op.ecc_after = ECC_FLAGS_CLEAN;
+      op.ecc_flip = '0;
       return op;
     endfunction
 
-    // Directed accesses, issued in order ahead of random traffic
+    // Directed accesses, issued in order ahead of random traffic. On an ECC shape the lanes
+    // that the write stores take ecc_after (CLEAN unless a test expects the write to store an
+    // error, for instance an armed injection), and ecc_flip as in set_ecc_flags().
     function void push_write(input int unsigned addr, input logic [MAX_DATA_W-1:0] data,
-                             input logic [MAX_BE_W-1:0] be = '1);
+                             input logic [MAX_BE_W-1:0] be = '1,
+                             input amb_ecc_flags_e ecc_after = ECC_FLAGS_CLEAN,
+                             input logic [MAX_DATA_W-1:0] ecc_flip = '0);
       amb_func_op_t op;
       op.write = 1'b1;
       op.addr = addr;
-      op.data = data & data_mask();
-      op.be = be & MAX_BE_W'((MAX_BE_W'(1) << be_w) - 1);
+      op.data = (data & data_mask()) | above_func();
+      op.be = driven_be(be);
+      op.ecc_after = ecc_after;
+      op.ecc_flip = ecc_flip & data_mask();
+      if (!ecc && ecc_after != ECC_FLAGS_CLEAN)
+        amb_report::error($sformatf("collar %0d: ECC flags expected on a collar without ECC", idx));
       queue.push_back(op);
     endfunction
 
@@ -654,6 +927,8 @@ package amb_tb_pkg;
       op.addr = addr;
       op.data = '0;
       op.be = '0;
+      op.ecc_after = ECC_FLAGS_CLEAN;
+      op.ecc_flip = '0;
       queue.push_back(op);
     endfunction
 
@@ -753,18 +1028,37 @@ package amb_tb_pkg;
           return;
         end
         expect_rd = rd_expect.pop_front();
-        ok = ((rd_data ^ expect_rd.expect_data) & expect_rd.known) == '0;
+        if (read_log_on) begin
+          amb_func_read_t entry;
+          entry.cycle = vif.cycle;
+          entry.addr = expect_rd.addr;
+          entry.data = rd_data;
+          entry.corrected = rsp.rd_corrected === 1'b1;
+          entry.uncorrectable = rsp.rd_uncorrectable === 1'b1;
+          read_log.push_back(entry);
+        end
+        if (rsp.rd_corrected === 1'b1) seen_corrected++;
+        if (rsp.rd_uncorrectable === 1'b1) seen_uncorrectable++;
+
+        // Data and flags must both match the old value, or on a same-cycle 1R1W pair both the
+        // new one
+        ok = ((rd_data ^ expect_rd.expect_data) & expect_rd.known) == '0 &&
+            flags_ok(expect_rd.flags, rsp.rd_corrected, rsp.rd_uncorrectable);
         if (!ok && expect_rd.has_alt)
-          ok = ((rd_data ^ expect_rd.alt_data) & expect_rd.alt_known) == '0;
+          ok = ((rd_data ^ expect_rd.alt_data) & expect_rd.alt_known) == '0 &&
+              flags_ok(expect_rd.alt_flags, rsp.rd_corrected, rsp.rd_uncorrectable);
         checked++;
         if (expect_rd.known != '0) checked_known++;
         amb_report::check(ok, $sformatf(
-                          "collar %0d: read of word %0d returned 0x%0h, expected 0x%0h (known 0x%0h)",
+                          "collar %0d: read of word %0d returned 0x%0h with corrected %b, uncorrectable %b, expected 0x%0h (known 0x%0h) with %s",
                           idx,
                           expect_rd.addr,
                           rd_data & data_mask(),
+                          rsp.rd_corrected,
+                          rsp.rd_uncorrectable,
                           expect_rd.expect_data,
-                          expect_rd.known
+                          expect_rd.known,
+                          flags_text(expect_rd.flags)
                           ));
         amb_report::check((rd_data & ~data_mask()) == '0, $sformatf(
                           "collar %0d: read data above bit %0d not zero", idx, width));
@@ -862,16 +1156,20 @@ package amb_tb_pkg;
         if (rd_accept) note_wait("read", rd_op.addr, rd_present);
         if (wr_accept) note_wait("write", wr_op.addr, wr_present);
         if (rd_accept) begin
+          logic [MAX_DATA_W-1:0] flip;
+          logic [MAX_DATA_W-1:0] unchecked;
           expect_rd.due = vif.cycle + lat;
           expect_rd.addr = rd_op.addr;
-          expect_rd.expect_data = shadow(rd_op.addr);
-          expect_rd.known = known_bits(rd_op.addr);
+          expect_rd.flags = ecc_expect(rd_op.addr, flip, unchecked);
+          expect_rd.expect_data = shadow(rd_op.addr) ^ flip;
+          expect_rd.known = known_bits(rd_op.addr) & ~unchecked;
           expect_rd.has_alt = 1'b0;
           if (wr_accept && wr_op.addr == rd_op.addr) begin
             expect_rd.has_alt = !check_order;
             apply_write(wr_op);
-            expect_rd.alt_data  = shadow(rd_op.addr);
-            expect_rd.alt_known = known_bits(rd_op.addr);
+            expect_rd.alt_flags = ecc_expect(rd_op.addr, flip, unchecked);
+            expect_rd.alt_data = shadow(rd_op.addr) ^ flip;
+            expect_rd.alt_known = known_bits(rd_op.addr) & ~unchecked;
           end
           rd_expect.push_back(expect_rd);
           reads++;
@@ -1003,7 +1301,9 @@ package amb_tb_pkg;
       for (int i = 0; i < MAX_COLLARS; i++) vif.func_req[i] = '0;
     endfunction
 
+    // Called once ahead of the test, after the memory models have registered their arrays
     task automatic start_drivers();
+      ecc_fill_zero();
       foreach (func[i]) begin
         automatic int k = i;
         fork
@@ -1015,6 +1315,21 @@ package amb_tb_pkg;
     task automatic wait_clk(input int unsigned cycles);
       repeat (cycles) @(negedge vif.clk);
     endtask
+
+    // Main and spare-row macros of the ECC collars all 0, the codeword of data 0, whatever the
+    // steering. Software writes an ECC memory before it reads it, and this stands in for that,
+    // so that reads of words the drivers never wrote show no error. A test that wants other
+    // contents fills the arrays again.
+    function void ecc_fill_zero();
+      for (int unsigned c = 0; c < num_collars; c++) begin
+        amb_fault_array array;
+        if (!shape_has_ecc(cfg.shape[c])) continue;
+        for (int spare = 0; spare < 2; spare++) begin
+          array = sram_get(c, spare[0]);
+          if (array != null) array.fill('0);
+        end
+      end
+    endfunction
 
     // Both resets from time 0, TAP released first, then the core
     task automatic power_up(input bit keyon = 1'b0);

@@ -542,11 +542,37 @@ class amb_test_march_clean extends amb_march_test_base;
     this.mode = mode;
   endfunction
 
+  // March C- and March C+ over the solid background leave every stored bit of a tested word 0,
+  // the codeword of data 0. The ECC collars start from random contents, which are generally not
+  // codewords, and every word is read through the functional port after the run.
+  function bit leaves_zeros();
+    return PROG_ID_W'(prog_id) == PROG_MARCH_CM || PROG_ID_W'(prog_id) == PROG_MARCH_CP;
+  endfunction
+
+  task automatic read_zeros();
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++) begin
+      if (!shape_has_ecc(cfg.shape[c])) continue;
+      for (int unsigned a = 0; a < cfg.shape[c].words; a++) begin
+        env.func[c].preset(a, '0);
+        env.func[c].push_read(a);
+      end
+    end
+    foreach (env.func[c]) env.func[c].wait_idle(200000);
+    for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+      if (shape_has_ecc(cfg.shape[c]))
+        check(env.func[c].checked_known >= cfg.shape[c].words, $sformatf(
+              "collar %0d: %0d of %0d words read back after the run", c,
+              env.func[c].checked_known, cfg.shape[c].words));
+  endtask
+
   virtual task run();
     amb_march_prog prog = amb_march_prog::builtin(prog_id);
     bit pass;
     longint unsigned reads_before[];
     reads_before = new[cfg.num_collars];
+    if (leaves_zeros())
+      for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
+        if (shape_has_ecc(cfg.shape[c])) main_array(c).fill_random();
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++) reads_before[c] = macro_accesses(c);
     set_groups(all_groups(), PROG_ID_W'(prog_id), mode);
     run_collect(budget_cycles(prog, mode, all_groups()), pass);
@@ -572,6 +598,7 @@ class amb_test_march_clean extends amb_march_test_base;
     expect_no_overflow();
     info($sformatf("%s passed on %0d collars in %0d cycles", prog.name, cfg.num_collars,
                    run_end_cycle - run_start_cycle));
+    if (leaves_zeros()) read_zeros();
   endtask
 endclass
 

@@ -63,7 +63,8 @@ class amb_access_test extends amb_test_base;
     reg_read(REG_STATUS, value);
   endtask
 
-  // Expected records of a read-only program over one collar, in issue order
+  // Expected records of a read-only program over one collar, in issue order. The test reads the
+  // stored word, so an ECC collar fails on the check bits too.
   function void expect_read_records(input int unsigned collar, input int unsigned reads,
                                     input logic [MAX_DATA_W-1:0] data[$],
                                     ref amb_fail_t expected[$]);
@@ -76,7 +77,7 @@ class amb_access_test extends amb_test_base;
         rec.elem = '0;
         rec.op = OP_IDX_W'(op);
         rec.addr = MAX_RAW_ADDR_W'(a);
-        rec.fail_bits = MAX_IO_W'(data[a]);
+        rec.fail_bits = MAX_IO_W'(tb_ecc_store(cfg.shape[collar], data[a]));
         expected.push_back(rec);
       end
     end
@@ -1558,7 +1559,8 @@ class amb_test_fifo_full_modes extends amb_access_test;
   endtask
 
   // Records of the read program in the order the model visits the addresses: row-fast binary
-  // order steps the row first, so a collar with a column mux does not read words 0 to 15 in turn
+  // order steps the row first, so a collar with a column mux does not read words 0 to 15 in turn.
+  // Fail bits are the stored word, with the check bits on an ECC collar.
   function void expect_visit_records(input int unsigned collar,
                                      input logic [MAX_DATA_W-1:0] data[$],
                                      ref amb_fail_t expected[$]);
@@ -1583,7 +1585,7 @@ class amb_test_fifo_full_modes extends amb_access_test;
         rec.collar = COLLAR_ID_W'(collar);
         rec.op = OP_IDX_W'(op);
         rec.addr = MAX_RAW_ADDR_W'(seq[i]);
-        rec.fail_bits = MAX_IO_W'(data[seq[i]]);
+        rec.fail_bits = MAX_IO_W'(tb_ecc_store(cfg.shape[collar], data[seq[i]]));
         expected.push_back(rec);
       end
     end

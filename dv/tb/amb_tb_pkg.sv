@@ -1049,7 +1049,10 @@ package amb_tb_pkg;
               flags_ok(expect_rd.alt_flags, rsp.rd_corrected, rsp.rd_uncorrectable);
         checked++;
         if (expect_rd.known != '0) checked_known++;
-        amb_report::check(ok, $sformatf(
+        // Messages are formatted only on a failure, to save time on every read
+        amb_report::checks++;
+        if (!ok)
+          amb_report::error($sformatf(
                           "collar %0d: read of word %0d returned 0x%0h with corrected %b, uncorrectable %b, expected 0x%0h (known 0x%0h) with %s",
                           idx,
                           expect_rd.addr,
@@ -1060,8 +1063,9 @@ package amb_tb_pkg;
                           expect_rd.known,
                           flags_text(expect_rd.flags)
                           ));
-        amb_report::check((rd_data & ~data_mask()) == '0, $sformatf(
-                          "collar %0d: read data above bit %0d not zero", idx, width));
+        amb_report::checks++;
+        if ((rd_data & ~data_mask()) != '0)
+          amb_report::error($sformatf("collar %0d: read data above bit %0d not zero", idx, width));
       end else if (rd_expect.size() != 0 && rd_expect[0].due <= vif.cycle) begin
         amb_report::error($sformatf(
                           "collar %0d: read of word %0d missing %0d cycles after accept",

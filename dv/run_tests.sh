@@ -239,11 +239,12 @@ if [ -f "$out/times.txt" ]; then
   done <"$out/times.txt"
 fi
 declare -A estimate=(
-  ["build 0"]=430 ["build 4"]=320 ["build 3"]=170 ["build 2"]=100 ["build 1"]=90 ["build 5"]=85
+  ["build 0"]=430 ["build 4"]=320 ["build 6"]=270 ["build 3"]=170 ["build 2"]=100 ["build 1"]=90
+  ["build 5"]=85
   ["unit repair"]=285 ["unit access"]=235 ["unit sched"]=215 ["unit bira_mc"]=200
   ["unit bira"]=185 ["unit collar"]=170 ["unit online"]=110 ["unit engine"]=100 ["unit fifo"]=100
   ["unit ram"]=60 ["unit model"]=45
-  ["test 4"]=50 ["test 2"]=22 ["test 0"]=16 ["test 3"]=2 ["test 1"]=1 ["test 5"]=2
+  ["test 4"]=50 ["test 2"]=22 ["test 0"]=16 ["test 6"]=5 ["test 3"]=2 ["test 1"]=1 ["test 5"]=2
 )
 cost() {
   local key=$1 kind b name

@@ -224,7 +224,7 @@ class amb_test_reg_reset extends amb_access_test;
         shape0 = 32'(s.words) | (32'(s.data_bits) << 24);
         shape1 = 32'(s.port) | (32'(s.mux) << 1) | (32'(s.read_lat) << 5) |
             (32'(s.spare_rows) << 7) | (32'(s.spare_cols) << 10) | (32'(s.spare_words) << 13) |
-            (32'(s.bira) << 17) | (32'(s.group) << 19);
+            (32'(s.bira) << 17) | (32'(s.group) << 19) | (32'(s.ecc) << 22);
       end
       add(REG_COLLAR_GROUP + 16'(4 * c), c < cfg.num_collars ? 32'(s.group) : 0, '1, $sformatf(
           "COLLAR_GROUP[%0d]", c));

@@ -606,7 +606,9 @@ package amb_tb_pkg;
   // CLEAN in the lanes it writes (or ecc_after of a directed write), and set_ecc_flags() sets
   // lanes until their next write. A read must show corrected when a lane is CE and
   // uncorrectable when one is UE, and neither flag unless a lane allows it; an ANY lane allows
-  // both and leaves its data unchecked. forget() clears the entries with the image.
+  // both and leaves its data unchecked. forget() clears the entries with the image. With
+  // ecc_check cleared the driver checks no flag, and checks data only on reads that return
+  // with neither flag set.
   class amb_func_driver;
     virtual amb_tb_if vif;
     int unsigned idx;
@@ -643,7 +645,8 @@ package amb_tb_pkg;
     int unsigned same_cycle_pairs = 0;
     int unsigned ordered_pairs = 0;
 
-    // ECC flag expectations
+    // ECC flag expectations. A test whose own scoreboard checks the flags clears ecc_check.
+    bit ecc_check = 1'b1;
     amb_ecc_flags_e ecc_unwritten = ECC_FLAGS_CLEAN;
     amb_ecc_word_t ecc_word[int unsigned];
     bit read_log_on = 1'b0;
@@ -792,10 +795,16 @@ package amb_tb_pkg;
       ecc_word[op.addr] = entry;
     endfunction
 
+    function string flag_text(input bit must, input bit may);
+      string text = "0";
+      if (must) text = "1";
+      else if (may) text = "0 or 1";
+      return text;
+    endfunction
+
     function string flags_text(input amb_ecc_expect_t e);
-      return $sformatf("corrected %s, uncorrectable %s",
-                       e.ce_must ? "1" : (e.ce_may ? "0 or 1" : "0"),
-                       e.ue_must ? "1" : (e.ue_may ? "0 or 1" : "0"));
+      return {"corrected ", flag_text(e.ce_must, e.ce_may), ", uncorrectable ",
+              flag_text(e.ue_must, e.ue_may)};
     endfunction
 
     function bit flags_ok(input amb_ecc_expect_t e, input logic corrected,
@@ -1041,12 +1050,17 @@ package amb_tb_pkg;
         if (rsp.rd_uncorrectable === 1'b1) seen_uncorrectable++;
 
         // Data and flags must both match the old value, or on a same-cycle 1R1W pair both the
-        // new one
-        ok = ((rd_data ^ expect_rd.expect_data) & expect_rd.known) == '0 &&
-            flags_ok(expect_rd.flags, rsp.rd_corrected, rsp.rd_uncorrectable);
-        if (!ok && expect_rd.has_alt)
-          ok = ((rd_data ^ expect_rd.alt_data) & expect_rd.alt_known) == '0 &&
-              flags_ok(expect_rd.alt_flags, rsp.rd_corrected, rsp.rd_uncorrectable);
+        // new one. Without ecc_check a read that returns a flag is the test's to check.
+        if (!ecc_check && (rsp.rd_corrected !== 1'b0 || rsp.rd_uncorrectable !== 1'b0)) begin
+          ok = 1'b1;
+        end else begin
+          ok = ((rd_data ^ expect_rd.expect_data) & expect_rd.known) == '0 &&
+              (!ecc_check || flags_ok(expect_rd.flags, rsp.rd_corrected, rsp.rd_uncorrectable));
+          if (!ok && expect_rd.has_alt)
+            ok = ((rd_data ^ expect_rd.alt_data) & expect_rd.alt_known) == '0 &&
+                (!ecc_check ||
+                 flags_ok(expect_rd.alt_flags, rsp.rd_corrected, rsp.rd_uncorrectable));
+        end
         checked++;
         if (expect_rd.known != '0) checked_known++;
         // Messages are formatted only on a failure, to save time on every read

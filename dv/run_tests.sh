@@ -17,7 +17,9 @@ UNIT_TIMEOUT=${UNIT_TIMEOUT:-1800}
 # another RTL file list, and CXX_OPT, CXX_OPT_SHORT and CXX_OPT_WIDE set the C++ optimisation of
 # the per-cycle code of builds 0 to 3, of the builds in SHORT_BUILDS and of the 64-collar build.
 # Build 5 runs one short test, so its compile is what counts. At -O0 the tests of builds 1 and 3
-# took longer than their compile saved.
+# took longer than their compile saved, and build 6 runs the ECC tests besides three online and
+# March lines, which alone took 118 CPU seconds at -O0 against 12 at -O1 (its compile 166 and
+# 311).
 RTL_F=${RTL_F:-rtl/amb.f}
 CXX_OPT=${CXX_OPT:--O1}
 CXX_OPT_SHORT=${CXX_OPT_SHORT:--O0}
@@ -239,7 +241,7 @@ if [ -f "$out/times.txt" ]; then
   done <"$out/times.txt"
 fi
 declare -A estimate=(
-  ["build 0"]=430 ["build 4"]=320 ["build 6"]=270 ["build 3"]=170 ["build 2"]=100 ["build 1"]=90
+  ["build 0"]=430 ["build 4"]=320 ["build 6"]=310 ["build 3"]=170 ["build 2"]=100 ["build 1"]=90
   ["build 5"]=85
   ["unit repair"]=285 ["unit access"]=235 ["unit sched"]=215 ["unit bira_mc"]=200
   ["unit bira"]=185 ["unit collar"]=170 ["unit online"]=110 ["unit engine"]=100 ["unit fifo"]=100

@@ -82,7 +82,7 @@ if ! yosys -q -p "read_liberty -ignore_miss_func -ignore_redef ${liberty[*]}; wr
 fi
 
 # TOP-LEVEL TEST IN VERILATOR
-# The testbench takes the netlist in place of the RTL and the packages only for its own types.
+# The testbench takes the netlist in place of the RTL and the package only for its own types.
 # The RTL wrapper is left out of the testbench list.
 if ! expand_list dv/tb/tb.f | grep -v "^$root/rtl/" >"$work/tb_files.txt"; then
   echo "FAIL gates: dv/tb/tb.f does not expand"
@@ -92,8 +92,8 @@ vdir="$work/verilator"
 mkdir -p "$vdir"
 if timeout "$GATE_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -Wno-SPECIFYIGN --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
-  -GBUILD=5 +incdir+dv/tests +incdir+dv/tb +incdir+dv/model rtl/pkg/amb_pkg.sv \
-  rtl/pkg/amb_ecc_pkg.sv "$netlist" \
+  -GBUILD=5 +incdir+dv/tests +incdir+dv/tb +incdir+dv/model rtl/pkg/amb_ecc_pkg.sv \
+  rtl/pkg/amb_pkg.sv "$netlist" \
   "$cell_functions" $(cat "$work/tb_files.txt") -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
   --build-jobs "$JOBS" -Mdir "$vdir/obj" -o tb >"$vdir/build.log" 2>&1; then
   log="$vdir/${GATE_TEST}_s$GATE_SEED.log"

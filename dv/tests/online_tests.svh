@@ -162,10 +162,8 @@ class amb_online_test_base extends amb_repair_test_base;
       int unsigned errors;
       int unsigned passes;
       bit err;
-      // The scoreboard holds functional data, the macro codewords on an ECC collar
       foreach (env.func[c].mem[a])
-        models[c].write(a, MAX_DATA_W'(tb_ecc_store(cfg.shape[c], env.func[c].mem[a])),
-                        MAX_DATA_W'(tb_ecc_store_mask(cfg.shape[c], env.func[c].known_bits(a))));
+        models[c].write(a, env.func[c].mem[a], env.func[c].known_bits(a));
       errors = models[c].compare(main_array(c), report);
       check(errors == 0, $sformatf("collar %0d: %0d words not as found after the online test:%s",
                                    c, errors, report));

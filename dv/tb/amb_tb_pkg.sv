@@ -524,20 +524,6 @@ package amb_tb_pkg;
     return stored;
   endfunction
 
-  // Stored bits of the lanes whose data bits are all set in bits
-  function automatic amb_word_t tb_ecc_store_mask(input amb_shape_t s,
-                                                  input logic [MAX_DATA_W-1:0] bits);
-    amb_word_t mask = '0;
-    int unsigned d = ecc_data_w(s.ecc);
-    int unsigned k = ecc_check_w(s.ecc);
-    if (!shape_has_ecc(s)) return amb_word_t'(bits);
-    for (int unsigned l = 0; l < shape_lanes(s); l++) begin
-      logic [MAX_DATA_W-1:0] lane = ((MAX_DATA_W'(1) << d) - 1) << (l * d);
-      if ((bits & lane) == lane) mask |= ((amb_word_t'(1) << (d + k)) - 1) << (l * (d + k));
-    end
-    return mask;
-  endfunction
-
   // FUNCTIONAL TRAFFIC AND SCOREBOARD
   localparam int unsigned TB_MAX_LANES = 1 << ECC_LANE_W;
 

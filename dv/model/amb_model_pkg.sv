@@ -7,6 +7,7 @@ package amb_model_pkg;
 
   `include "amb_fault.svh"
   `include "amb_fault_array.svh"
+  `include "amb_ecc_model.svh"
   `include "amb_march_prog.svh"
   `include "amb_march_interp.svh"
   `include "amb_sched_model.svh"

@@ -30,6 +30,7 @@ module amb_pnr_macros
       0: return s.words == 256 && io_w == 34 && sp && s.read_lat == 1 && spare_words <= 32;
       1: return s.words == 64 && io_w == 64 && !sp && s.read_lat == 1 && spare_words == 0;
       2: return s.words == 512 && io_w == 8 && sp && s.read_lat == 2 && spare_words == 0;
+      3: return s.words == 64 && io_w == 22 && sp && s.read_lat == 1 && spare_words == 0;
       default: return 1'b0;
     endcase
   endfunction
@@ -136,7 +137,7 @@ module amb_pnr_macros
     assign unused_req = ^{spare_req, mem_req};
     /* verilator lint_on UNUSEDSIGNAL */
     assign spare_rsp  = '0;
-  end else begin : g_collar2
+  end else if (COLLAR_ID == 2) begin : g_collar2
     // MAIN ARRAY: registered read for read latency 2
     logic main_ce;
     logic main_we;
@@ -163,6 +164,47 @@ module amb_pnr_macros
     );
 
     fakeram_512x8 u_main (
+        .clk    (clk),
+        .ce_in  (main_ce),
+        .we_in  (main_we),
+        .addr_in(main_addr),
+        .wd_in  (main_wd),
+        .rd_out (main_rd)
+    );
+
+    // No spare rows
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_spare;
+    assign unused_spare = ^spare_req;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign spare_rsp = '0;
+  end else begin : g_collar3
+    // MAIN ARRAY: one 16-bit ECC lane, 22 stored bits
+    logic main_ce;
+    logic main_we;
+    logic [5:0] main_addr;
+    logic [21:0] main_wd;
+    logic [21:0] main_rd;
+
+    amb_pnr_sp_adapter #(
+        .ADDR_W   (6),
+        .MACRO_W  (22),
+        .IO_W     (IoW),
+        .READ_REG (1'b0),
+        .mem_req_t(mem_req_t),
+        .mem_rsp_t(mem_rsp_t)
+    ) u_main_port (
+        .clk (clk),
+        .req (mem_req),
+        .rsp (mem_rsp),
+        .ce  (main_ce),
+        .we  (main_we),
+        .addr(main_addr),
+        .wd  (main_wd),
+        .rd  (main_rd)
+    );
+
+    fakeram_64x22 u_main (
         .clk    (clk),
         .ce_in  (main_ce),
         .we_in  (main_we),

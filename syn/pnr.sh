@@ -7,7 +7,7 @@ root=$(pwd)
 BUILD_DIR="${BUILD_DIR:-build}"
 JOBS="${JOBS:-$(nproc)}"
 DESIGN_CONFIG="${DESIGN_CONFIG:-$root/syn/asap7/config.mk}"
-PNR_UNITS="${PNR_UNITS:-collar0 collar1 collar2 hub}"
+PNR_UNITS="${PNR_UNITS:-collar0 collar1 collar2 collar3 hub}"
 CHECK_ONLY="${CHECK_ONLY:-0}"
 
 # FILE LIST

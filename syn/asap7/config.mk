@@ -3,7 +3,7 @@ export PLATFORM = asap7
 # TOP
 # make synth builds amb_top of build BUILD (0 for the default build, see amb_build in the
 # package), or with SYNTH_UNIT=hub the hub of that build alone. make pnr sets AMB_UNIT to lay out
-# the layout build, whole (top) or unit by unit (hub, collar0, collar1, collar2).
+# the layout build, whole (top) or unit by unit (hub, collar0 to collar3).
 BUILD ?= 0
 SYNTH_UNIT ?= top
 AMB_UNIT ?=
@@ -29,7 +29,7 @@ else ifneq ($(filter collar%,$(AMB_UNIT)),)
   export DESIGN_NICKNAME = amb_pnr_$(AMB_UNIT)
   export VERILOG_TOP_PARAMS = COLLAR_ID $(patsubst collar%,%,$(AMB_UNIT))
 else
-  $(error AMB_UNIT=$(AMB_UNIT) is none of top, hub, collar0, collar1, collar2)
+  $(error AMB_UNIT=$(AMB_UNIT) is none of top, hub, collar0, collar1, collar2, collar3)
 endif
 
 # SOURCES
@@ -60,7 +60,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # One-read one-write register files that amb_ram_1r1w tiles large arrays onto, and the
 # single-port RAMs of the layout build's collars (amb_pnr_macros)
 AMB_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x34 \
-  fakeram_32x46 fakeram_512x8
+  fakeram_32x46 fakeram_512x8 fakeram_64x22
 export ADDITIONAL_LEFS = $(foreach macro,$(AMB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2

@@ -10,20 +10,43 @@ JOBS="${JOBS:-$(nproc)}"
 DESIGN_CONFIG="${DESIGN_CONFIG:-$root/syn/asap7/config.mk}"
 PATHS="${PATHS:-10}"
 
-# The hub alone is amb_pnr_hub of build BUILD, with its collar ports under the SDC port delays
+# The hub alone is amb_pnr_hub of build BUILD, with its collar ports under the SDC port delays, and
+# collar n alone is amb_synth_collar with the link and the macro ports at its boundary.
+# DECODE_PATH names the collar whose decoder path is reported and must be met: collar 0 of the
+# default build, the collar of a collar unit, or none.
 case "$SYNTH_UNIT" in
   top)
     work=$(realpath -m "$BUILD_DIR/synth/b$BUILD")
     nick=amb_top_b$BUILD
     lists=(rtl/amb.f)
+    decode_default=none
+    [ "$BUILD" = 0 ] && decode_default=0
     ;;
   hub)
     work=$(realpath -m "$BUILD_DIR/synth/hub_b$BUILD")
     nick=amb_hub_b$BUILD
     lists=(rtl/amb.f rtl/pnr/pnr.f)
+    decode_default=none
+    ;;
+  collar[0-9] | collar[1-5][0-9] | collar6[0-3])
+    work=$(realpath -m "$BUILD_DIR/synth/${SYNTH_UNIT}_b$BUILD")
+    nick=amb_${SYNTH_UNIT}_b$BUILD
+    lists=(rtl/amb.f rtl/pnr/pnr.f)
+    decode_default=${SYNTH_UNIT#collar}
     ;;
   *)
-    echo "FAIL synth: SYNTH_UNIT=$SYNTH_UNIT is neither top nor hub"
+    echo "FAIL synth: SYNTH_UNIT=$SYNTH_UNIT is none of top, hub, collar0 to collar63"
+    exit 1
+    ;;
+esac
+DECODE_PATH="${DECODE_PATH:-$decode_default}"
+DECODE_REGISTER="${DECODE_REGISTER:-u_collar.u_port.func_rd_q}"
+case "$SYNTH_UNIT:$DECODE_PATH" in
+  *:none) ;;
+  top:[0-9] | top:[1-5][0-9] | top:6[0-3]) decode_prefix="^g_collar\\[$DECODE_PATH\\]\\." ;;
+  collar*:"${SYNTH_UNIT#collar}") decode_prefix="^" ;;
+  *)
+    echo "FAIL synth: DECODE_PATH=$DECODE_PATH does not name a collar of $SYNTH_UNIT"
     exit 1
     ;;
 esac
@@ -121,11 +144,11 @@ set units {
   fail_fifo {^u_hub\.u_fail_fifo\.}
   access {^u_hub\.(u_tap|u_tap_bridge|u_regs)\.}
   hub {^u_hub\.}
-  link {^g_collar\[[0-9]+\]\.u_link\.}
-  engine {\.u_collar\.u_engine\.}
-  port {\.u_collar\.u_port\.}
-  compare {\.u_collar\.(u_compare|u_fail_capture)\.}
-  collar {\.u_collar\.}
+  link {^(g_collar\[[0-9]+\]\.)?u_link\.}
+  engine {(^|\.)u_collar\.u_engine\.}
+  port {(^|\.)u_collar\.u_port\.}
+  compare {(^|\.)u_collar\.(u_compare|u_fail_capture)\.}
+  collar {(^|\.)u_collar\.}
 }
 set members [dict create]
 foreach cell [all_registers] {
@@ -151,11 +174,45 @@ report_checks -path_delay max -scenes WC -group_path_count $paths -endpoint_path
 report_checks -path_delay max -scenes WC -group_path_count 1000 -format end -digits 0 \
   > $work/setup_end.rpt
 report_checks -path_delay min -scenes BC -group_path_count $paths -digits 0 > $work/hold_paths.rpt
+
+# DECODER PATH
+# From the main macro's read data (the mem_rsp inputs, under the SDC input delay) through the
+# steering, the held-word select and the decoder to the collar's decoded read-data register
+set decode_collar $::env(DECODE_PATH)
+if {$decode_collar != "none"} {
+  set register [string map {. \\. [ \\[ ] \\]} $::env(DECODE_REGISTER)]
+  set pattern "$::env(DECODE_PREFIX)$register\[\\\[\$\]"
+  set decode_cells {}
+  foreach cell [all_registers] {
+    if {[regexp $pattern [get_full_name $cell]]} {
+      lappend decode_cells $cell
+    }
+  }
+  set macro_ports [get_ports -quiet {mem_rsp[*]}]
+  set decode_paths {}
+  if {[llength $decode_cells] > 0 && [llength $macro_ports] > 0} {
+    set decode_paths [find_timing_paths -from $macro_ports -to $decode_cells -path_delay max \
+      -scenes WC -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]
+  }
+  if {[llength $decode_paths] == 0} {
+    puts "SECTION decode path collar $decode_collar missing: [llength $decode_cells] register bits,\
+      [llength $macro_ports] macro read-data inputs, no timed path"
+  } else {
+    set path [lindex $decode_paths 0]
+    puts [format "SECTION decode path collar %s slack %.1f from %s to %s, %d register bits" \
+      $decode_collar [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]] [llength $decode_cells]]
+    report_checks -from $macro_ports -to $decode_cells -path_delay max -scenes WC \
+      -fields {fanout} -digits 0 > $work/decode_path.rpt
+  }
+}
 puts "SECTION end"
 EOF
 
-if ! TIMING_DIR="$work" TIMING_PATHS="$PATHS" flow run RUN_SCRIPT="$work/timing.tcl" \
-  RUN_LOG_NAME_STEM=timing >"$work/timing.log" 2>&1; then
+rm -f "$work/decode_path.rpt"
+if ! TIMING_DIR="$work" TIMING_PATHS="$PATHS" DECODE_PATH="$DECODE_PATH" \
+  DECODE_PREFIX="${decode_prefix:-}" DECODE_REGISTER="$DECODE_REGISTER" \
+  flow run RUN_SCRIPT="$work/timing.tcl" RUN_LOG_NAME_STEM=timing >"$work/timing.log" 2>&1; then
   echo "FAIL timing $label (log: $work/timing.log)"
   grep -E 'ERROR|[Ee]rror' "$work/timing.log" | head -n 20
   exit 1
@@ -181,19 +238,41 @@ sed -n '/^SECTION resets/,/^SECTION end/p' "$work/timing.log" |
   grep -v -e '^SECTION end' -e '^-*$' -e '^Group' -e '^$'
 echo "netlist $results/1_2_yosys.v"
 echo "paths $work/setup_paths.rpt"
+if [ -f "$work/decode_path.rpt" ]; then
+  echo "decode path $work/decode_path.rpt"
+fi
 
 # VERDICT
 # Setup at the slow corner fails the run. Hold before placement is reported only, because resets
 # and clocks are ideal and unbuffered here and make pnr repairs and signs off hold.
+# A collar unit has no TAP, so its only clock is clk.
+clocks=2
+case "$SYNTH_UNIT" in collar*) clocks=1 ;; esac
 setup=$(sed -n '/^SECTION setup WC by clock/,/^SECTION hold/p' "$work/timing.log" |
   awk '$1 ~ /^(clk|tck)$/ && $2 ~ /^-?[0-9.]+$/ {print $1 " " $2}')
 negative=$(echo "$setup" | awk '$2 + 0 < 0')
-if [ "$(echo "$setup" | grep -c -E '^(clk|tck) ')" != 2 ]; then
-  echo "FAIL timing $label: setup slack of clk and tck not found in $work/timing.log"
+if [ "$(echo "$setup" | grep -c -E '^(clk|tck) ')" != "$clocks" ] ||
+  ! echo "$setup" | grep -q '^clk '; then
+  echo "FAIL timing $label: setup slack of clk or tck not found in $work/timing.log"
   status=1
 elif [ -n "$negative" ]; then
   echo "FAIL timing $label: negative setup slack at WC: $negative"
   status=1
+fi
+
+# The decoder path must be found and met at WC.
+if [ "$DECODE_PATH" != none ]; then
+  decode=$(grep -m1 "^SECTION decode path collar $DECODE_PATH slack " "$work/timing.log")
+  decode_slack=$(echo "$decode" | awk '{print $7}')
+  if ! [[ "$decode_slack" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+    echo "FAIL timing $label: decoder path of collar $DECODE_PATH not found (register" \
+      "$DECODE_REGISTER, log: $work/timing.log)"
+    status=1
+  elif awk -v slack="$decode_slack" 'BEGIN {exit !(slack < 0)}'; then
+    echo "FAIL timing $label: negative setup slack at WC on the decoder path of collar" \
+      "$DECODE_PATH: $decode_slack ps"
+    status=1
+  fi
 fi
 
 # UNIT STATISTICS

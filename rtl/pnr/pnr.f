@@ -3,3 +3,4 @@ amb_pnr_macros.sv
 amb_pnr_collar.sv
 amb_pnr_hub.sv
 amb_pnr_top.sv
+amb_synth_collar.sv

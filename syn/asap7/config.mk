@@ -2,8 +2,9 @@ export PLATFORM = asap7
 
 # TOP
 # make synth builds amb_top of build BUILD (0 for the default build, see amb_build in the
-# package), or with SYNTH_UNIT=hub the hub of that build alone. make pnr sets AMB_UNIT to lay out
-# the layout build, whole (top) or unit by unit (hub, collar0 to collar3).
+# package), or with SYNTH_UNIT=hub the hub and with SYNTH_UNIT=collar<n> collar n of that build
+# alone. make pnr sets AMB_UNIT to lay out the layout build, whole (top) or unit by unit (hub,
+# collar0 to collar3).
 BUILD ?= 0
 SYNTH_UNIT ?= top
 AMB_UNIT ?=
@@ -11,13 +12,18 @@ ifeq ($(AMB_UNIT),)
   ifeq ($(SYNTH_UNIT),top)
     export DESIGN_NAME = amb_top
     export DESIGN_NICKNAME = amb_top_b$(BUILD)
+    export VERILOG_TOP_PARAMS = BUILD $(BUILD)
   else ifeq ($(SYNTH_UNIT),hub)
     export DESIGN_NAME = amb_pnr_hub
     export DESIGN_NICKNAME = amb_hub_b$(BUILD)
+    export VERILOG_TOP_PARAMS = BUILD $(BUILD)
+  else ifneq ($(filter collar%,$(SYNTH_UNIT)),)
+    export DESIGN_NAME = amb_synth_collar
+    export DESIGN_NICKNAME = amb_$(SYNTH_UNIT)_b$(BUILD)
+    export VERILOG_TOP_PARAMS = BUILD $(BUILD) COLLAR_ID $(patsubst collar%,%,$(SYNTH_UNIT))
   else
-    $(error SYNTH_UNIT=$(SYNTH_UNIT) is neither top nor hub)
+    $(error SYNTH_UNIT=$(SYNTH_UNIT) is none of top, hub, collar<n>)
   endif
-  export VERILOG_TOP_PARAMS = BUILD $(BUILD)
 else ifeq ($(AMB_UNIT),top)
   export DESIGN_NAME = amb_pnr_top
   export DESIGN_NICKNAME = amb_pnr_top

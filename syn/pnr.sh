@@ -49,16 +49,19 @@ check_unit() {
 
   local cells
   cells=$(awk '/ cells$/ {print $1; exit}' "$reports/synth_stat.txt")
+  local area
+  area=$(awk '/Chip area/ {print $NF; exit}' "$reports/synth_stat.txt")
   local drc
   drc=$(grep -c 'violation type' "$reports/5_route_drc.rpt")
   local route_drc
   route_drc=$(grep -o 'Number of violations = [0-9]*' "$logs/5_2_route.log" | tail -n 1 |
     awk '{print $NF}')
-  if [ -z "$cells" ] || [ -z "$route_drc" ]; then
-    echo "FAIL pnr $unit: cell count or router violation count missing"
+  if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$route_drc" ]; then
+    echo "FAIL pnr $unit: cell count, area or router violation count missing"
     return 1
   fi
-  echo "pnr $unit: $cells cells after synthesis, router DRC $route_drc, DRC report $drc entries"
+  echo "pnr $unit: $cells cells and $area um^2 after synthesis, router DRC $route_drc, DRC report" \
+    "$drc entries"
   if [ "$route_drc" != 0 ] || [ "$drc" != 0 ]; then
     echo "FAIL pnr $unit: router DRC violations"
     status=1

@@ -56,7 +56,8 @@ proof() {
   local sby=$1 task=$2
   local name=${sby%.sby}
   local log="$out/${name}_$task.log"
-  local args=(--prefix "$out/$name" -f "$sby")
+  # Each task has its own prefix, so tasks of one file never share a status database.
+  local args=(--prefix "$out/${name}_$task" -f "$sby")
   [ "$task" = default ] || args+=("$task")
   local start
   start=$(date +%s)

@@ -394,6 +394,19 @@ branches that the other tests leave unhit on the default build, and ``cover.list
    * -
      - ``amb_port_event_cg.same_word_cp``, ``amb_port_event_cg.across_test_cp``
      - a 1R1W read and write of one word in one cycle, and a request waiting across a test
+   * - ECC
+     - ``amb_ecc_read_cg.flags_cp``
+     - a functional read flagged corrected, uncorrectable, and both (two lanes; excluded on the
+       default build, which has no collar of two lanes)
+   * -
+     - ``amb_ecc_record_cg.class_cp``, ``amb_ecc_record_cg.source_cp``,
+       ``amb_ecc_record_cg.outcome_cp``, ``amb_ecc_record_cg.record_cross``
+     - each class from each source, and a record filled, overwritten and overflowed
+   * -
+     - ``amb_ecc_capture_cg.capture_cp``, ``amb_ecc_inject_cg.inject_cp``,
+       ``amb_ecc_threshold_cg.threshold_cp``
+     - a capture with and without an error in its cycle, an injection armed and taken, and the
+       corrected count reaching ECC_CE_THRESHOLD
 
 Targets and how they are measured
 ---------------------------------

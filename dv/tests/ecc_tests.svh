@@ -67,14 +67,14 @@ class amb_ecc_board;
     adapt_driver();
   endfunction
 
-  // The driver checks data against its own image; it is set to the functional width, the ECC
-  // latency and whole lanes, and is given only directed accesses
+  // The driver issues the directed accesses and checks the data of reads without a flag; the
+  // scoreboard checks the flags and every read with an error
   function void adapt_driver();
-    drv.width = func_w;
-    drv.be_w = shape_func_be_w(shape);
-    drv.lat = lat;
-    drv.random_be = 1'b0;
+    drv.ecc_check = 1'b0;
     drv.util_pct = 0;
+    if (drv.width != func_w || drv.lat != lat)
+      amb_report::error($sformatf("collar %0d: driver width %0d and latency %0d, the shape's %0d and %0d",
+                                  collar, drv.width, drv.lat, func_w, lat));
   endfunction
 
   function int unsigned all_lanes();

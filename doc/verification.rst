@@ -24,7 +24,12 @@ inject faults and check contents the same way on every build. Everything else is
   OpenOCD drive the same pins in the OpenOCD test.
 * ``amb_func_driver``, one per collar, issues random functional reads and writes at a set port
   utilization, keeps its own image of the memory, and checks every returned read word against it.
-  A 1R1W read that meets a write to the same word in one cycle must return the old value.
+  A 1R1W read that meets a write to the same word in one cycle must return the old value. On an
+  ECC collar it uses the functional width ``F`` and latency ``read_lat + 1``, draws byte enables
+  per lane (a directed pattern is widened to whole lanes), and checks both flags of every read
+  against an expectation per lane, which is clean unless a test sets it. The ECC tests clear this
+  check and score the flags themselves. The macros of every ECC collar start filled with zeros,
+  the codeword of data 0.
 * The SRAM models record every access with its cycle when a test turns tracing on, and the
   throughput test checks the trace. A macro model flags a read and a write in one cycle on an SP
   macro and any address out of range.
@@ -143,7 +148,7 @@ Test                                             What it checks
 ``march_modes`` (builds 0, 3)                    every order, row-fast and column-fast, every background, 55/AA pairs, raw mode
 ``march_hammer_pause`` (builds 0, 1)             read-disturb cells found only by the longer hammer, retention only after the long pause
 ``march_repaired_orders``                        complement, Gray, LFSR and walking orders in repaired mode with row, column and word repair
-``march_clean_cm/cp/cb`` (builds 0-4)            fault-free built-in programs on every build, access counts and no records
+``march_clean_cm/cp/cb`` (builds 0-4, 6)         fault-free built-in programs on every build, access counts and no records, and on ECC collars every word read back as data 0 with no flag after March C- and C+
 ``march_clean_raw`` (builds 0, 3)                raw mode over spare rows and spare IOs
 ``march_dr04_spare_row`` (build 2)               stuck cell in spare row 2 of the 65,536-word collar
 ``march_dr06_hammer``                            diagnostic mode, FIFO full inside a hammer element
@@ -212,7 +217,7 @@ Unit testbenches, each run by its own script and by ``make test``:
 =======================  ========================================================================================
 Bench                    What it checks
 =======================  ========================================================================================
-``tb_access``            register file, APB and TAP paths, command path, resets of each domain, the TAP lost report under resets of both domains (Capture-DR, 2 and 3 edges apart, together), trst_n swept around the core's start of a POP or write, a core reset while an answer crosses into TCK, against stubs
+``tb_access``            register file, APB and TAP paths, command path, resets of each domain, the TAP lost report under resets of both domains (Capture-DR, 2 and 3 edges apart, together), trst_n swept around the core's start of a POP or write, a core reset while an answer crosses into TCK, the ECC registers (threshold strobes, capture and injection targets and their refusals, pulse timing before a window read, valid bits, interrupt bits 6 and 7, SHAPE1 ECC field), against stubs
 ``tb_amb_scheduler``     first fit, budget, one start and one retire per cycle, timeout with stalls, abort, key-on
 ``amb_engine_tb``        every address order and mode on every shape, raw and repaired, turnaround, stall and rerun
 ``tb_amb_collar_port``   functional and test mux, SP and 1R1W, latency 1 and 2, byte enables, scramble, compare
@@ -224,7 +229,8 @@ Bench                    What it checks
 ``tb_amb_online``        transparent test under 90% traffic, every offset of the window, DR-13, stops
 ``tb_amb_online_ctrl``   the hub's online controller
 ``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model
-``dv/unit/ecc``          encoder and decoder of every lane width against the model's own code: no error, single and double errors, the full inversion
+``dv/unit/ecc``          encoder and decoder of every lane width, two lanes, against the checker of the ECC proofs (columns from the table): every single position, every double pair and the full inversion, as SVA
+``dv/unit/ecc_report``   the ECC record module on three lane widths (fill, overwrite, overflow, capture with an error in its cycle, saturation, thresholds, online start, injection arm), and whole collars with ECC
 ``amb_model_selftest``   the reference model's SRAM, fuse and fail counter models on hand-worked cases
 =======================  ========================================================================================
 
@@ -513,11 +519,17 @@ proof states its depth, and an undecided proof counts as a failure.
 * Online port, SP latency 1 and 2 and 1R1W latency 1: every functional access waits at most two
   cycles, a functional read returns what a plain memory would, and the held word is restored with
   every functional write merged in order.
-* ECC code, one proof per lane width (16, 32, 64 and 128 data bits). The encoder and decoder are
-  combinational, so each proof has depth 1. For any data word the proof encodes, inverts no stored
-  bit, any one, any two or every stored bit, and decodes. A word without an error returns its data
-  with no flag, every single error is corrected with the syndrome of its column, and every double
-  error and the full inversion are flagged uncorrectable.
+* ECC code, per lane width (16, 32, 64 and 128 data bits) and two lanes. The encoder and decoder
+  are combinational, so each proof has depth 1. A codeword proof checks the encoder's check bits
+  against the table and that each lane's syndrome is the XOR of the columns of its inverted bits. A
+  flags proof takes that as an assumption: for any data word it encodes, inverts no stored bit, any
+  one, any two or every stored bit, and decodes. A word without an error returns its data with no
+  flag, every single error is corrected with the syndrome of its column, and every double error
+  and the full inversion are flagged uncorrectable. A cover task per width shows that the
+  assumptions can be met.
+* Online port on an ECC collar (a 22-bit word that starts as a codeword), SP and 1R1W: the same
+  wait, read and restore properties, the read and restore ones bounded at depth 10 because the
+  PDR engine did not converge on them.
 
 Results and depths are in the README's measured results.
 

@@ -1,12 +1,14 @@
 # Algedi-MBIST
 
-Algedi-MBIST 1.0 is a memory built-in self-test and self-repair subsystem for up to 64 embedded
-SRAM instances, written in SystemVerilog. One hub carries the IEEE 1149.1 TAP, an APB4 slave with
+Algedi-MBIST is a memory built-in self-test and self-repair subsystem for up to 64 embedded SRAM
+instances, written in SystemVerilog. Release 1.0 is the block without ECC, and this version adds
+ECC-protected memories. One hub carries the IEEE 1149.1 TAP, an APB4 slave with
 an interrupt, the scheduler, the microcoded March sequencers, the failure FIFO, the repair chain
 and fuse controller, and the online test controller. One collar per SRAM sits between the
 functional logic and the macro. It runs the test at one access per cycle over its own address
 range, analyses its fails, steers repaired accesses to spare rows, spare IOs and spare words, and
-runs the transparent online test.
+runs the transparent online test. A collar of an ECC shape also encodes functional writes,
+decodes functional reads and keeps error records.
 
 ```
    TAP (tck)      APB4      irq   keyon_req/done/pass        fuse port
@@ -27,7 +29,7 @@ runs the transparent online test.
 
 ## Features
 
-Release 1.0 has the following features.
+Release 1.0 has the following features, and ECC-protected memories are added after them.
 
 - TAP with IDCODE, BYPASS, a status register and a register access data register (start bit,
   polling, reject while an access is outstanding), behind a four-phase TCK-to-core handshake.
@@ -63,6 +65,15 @@ Release 1.0 has the following features.
 - Online transparent test (read, inverse write, read and compare, restore per word) in idle or
   stolen cycles, with functional writes to the held word merged in order, per-pass signatures, and
   at most two cycles of functional wait.
+- ECC-protected memories: a SECDED Hsiao code over lanes of 16, 32, 64 or 128 data bits per shape,
+  chosen so that a fully inverted lane reads uncorrectable. Functional writes are encoded after
+  acceptance (the lane is the write granule) and functional reads are decoded after the repair
+  steering and flagged corrected or uncorrectable, one cycle later than without ECC. Every test mode
+  works on all stored bits, so check-bit cells are tested and repaired like data bits, and the
+  online test saves a corrected first read. Per ECC collar, error records and saturating counts for
+  functional and online reads, read through a snapshot that a capture command takes and clears in
+  one cycle, the ECC_UE and ECC_CE interrupts with a corrected-count threshold, a valid bit per
+  collar in the hub, and a one-shot error injection of one or two stored bits.
 
 ## Repository
 
@@ -70,11 +81,12 @@ Release 1.0 has the following features.
 |---|---|
 | `rtl/` | RTL and file lists (`rtl/amb.f` is the whole design) |
 | `rtl/pkg/amb_pkg.sv` | configuration struct, builds, link and port types, register map |
+| `rtl/pkg/amb_ecc_pkg.sv` | Hsiao parity-check columns, generated with `doc/ecc_matrix.rst` by `rtl/pkg/gen_ecc_pkg.py` |
 | `rtl/pnr/` | layout build: the platform macros at each collar's macro ports, and the units laid out alone |
 | `dv/` | testbench, reference model, unit testbenches, test lists (`dv/tests/cases/`) |
 | `dv/mem/` | SRAM and fuse models, and our models of the platform macros |
 | `dv/ra/` | exhaustive repair allocator and fault map generator (Python, NumPy) |
-| `dv/formal/` | SymbiYosys proofs of the failure FIFO and the online port, and their SVA twins |
+| `dv/formal/` | SymbiYosys proofs of the failure FIFO, the online port and the ECC code, and their SVA twins |
 | `dv/coverage/` | coverage build, exclusions with reasons, cover points |
 | `dv/mutants/` | mutant table, draw and run scripts, eqy proofs of the equivalent mutants |
 | `dv/gates/` | gate-level reset bench for Icarus |
@@ -82,9 +94,10 @@ Release 1.0 has the following features.
 | `sw/amb_regs.h` | C register header |
 | `syn/` | lint, elaboration, synthesis, layout and gate-level scripts, ASAP7 configuration and constraints |
 
-The `BUILD` parameter of `amb_top` selects the build: 0 default (16 collars), 1 minimum (one 64x8
-collar), 2 maximum shape (65536x144, four spare rows and columns), 3 spare sweep, 4 64 collars, and
-5 layout (three collars on the ASAP7 platform macros, top `amb_pnr_top`).
+The `BUILD` parameter of `amb_top` selects the build: 0 default (16 collars, five of them with
+ECC), 1 minimum (one 64x8 collar), 2 maximum shape (65536x144, four spare rows and columns), 3
+spare sweep, 4 64 collars, 5 layout (four collars on the ASAP7 platform macros, one with ECC, top
+`amb_pnr_top`) and 6 ECC sweep (four ECC collars with lanes of 16, 64 and 128 bits).
 
 ## Running
 
@@ -102,14 +115,14 @@ run. Tests listed in `dv/known_issues.txt` run and report KNOWN without failing 
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` with DFG on and off, and slang, on builds 0 to 5 |
-| `make elab` | Yosys on builds 0 to 5: no latch, combinational loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` with DFG on and off, and slang, on builds 0 to 6 |
+| `make elab` | Yosys on builds 0 to 6: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | one testbench binary per build, the untagged lines of `dv/tests/cases/*.list`, the unit benches of `dv/unit/` |
 | `make coverage` | line, branch and cover point coverage of build 0's RTL against 90% and every bin |
 | `make formal` | SymbiYosys proofs and their SVA twins in Verilator, `FORMAL_JOBS` (else `JOBS`) at a time, longest first |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the tree, against its test |
 | `make regress` | outside CI: the `regress` lines of the test lists and the regress configurations of the unit benches |
-| `make synth` | outside CI: synthesis and timing of one build (`BUILD`), or of its hub alone (`SYNTH_UNIT=hub`) |
+| `make synth` | outside CI: synthesis and timing of one build (`BUILD`), or of its hub or one collar alone (`SYNTH_UNIT=hub`, `SYNTH_UNIT=collar2`), with the ECC decoder path of the collars with ECC |
 | `make pnr` | outside CI: layout of build 5, unit by unit |
 | `make gates` | outside CI: one top-level test and the reset from X on the build 5 netlist |
 
@@ -138,7 +151,7 @@ solvers, eqy, OpenOCD, GCC, ccache and Python 3 with NumPy. `make synth`, `make 
 
 `make pnr` lays out build 5 unit by unit with the stock OpenROAD flow, because the whole build is
 past 40,000 cells. The units are each collar with its link and macros (`amb_pnr_collar`,
-`PNR_UNITS=collar0 collar1 collar2`) and the hub (`amb_pnr_hub`, `PNR_UNITS=hub`), from one
+`PNR_UNITS=collar0 collar1 collar2 collar3`) and the hub (`amb_pnr_hub`, `PNR_UNITS=hub`), from one
 configuration (`syn/asap7/config.mk`) and one SDC (`syn/asap7/constraints.sdc`), at 450 MHz on
 `clk` and 50 MHz on `tck`. After detailed routing and the final report with extraction,
 `syn/pnr.sh` fails on a missing report, an unrouted net, a router DRC violation, negative setup or
@@ -153,7 +166,8 @@ margin they sign off at +6.9 ps at BC.
 In build 5 the collars wrap the flow's ASAP7 macros. Collar 0 (256x32, two spare rows and columns)
 uses 34-bit fakeram7_256x34 words for its 32 data bits and 2 spare IOs, and a fakeram_32x46 for
 its spare rows. Collar 1 (64x64, 1R1W, word repair) is a fakeregfile_64x64, and collar 2 (512x8,
-word repair, read latency 2) a fakeram_512x8. The fakeram macros have no write mask, so these
+word repair, read latency 2) a fakeram_512x8. Collar 3 (64x22, one 16-bit ECC lane) is a
+fakeram_64x22, whose 22-bit word is one codeword. The fakeram macros have no write mask, so these
 collars write whole words.
 
 `make synth` times the netlist before placement with ideal clocks. `UNIT_STATS=1` maps the design

@@ -9,7 +9,9 @@ amb_ccache
 
 JOBS=${JOBS:-2}
 TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
-BUILD_TIMEOUT=${BUILD_TIMEOUT:-1800}
+# A testbench compile shares two cores with the lint lane in CI, and build 0 with coverage then
+# took more than 30 minutes of wall time.
+BUILD_TIMEOUT=${BUILD_TIMEOUT:-3600}
 UNIT_TIMEOUT=${UNIT_TIMEOUT:-1800}
 
 # Optional: TESTS (a regular expression on test names) and TEST_BUILDS (build numbers) run a

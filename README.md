@@ -199,6 +199,8 @@ Figures come from the named make target on an 8-core machine.
 | Mutants (30 drawn over ten units) | 27 killed by their tests, 3 proved equivalent by eqy (m16, m23, m28), 0 waived. 30 passed, 0 failed. | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 97.1% after exclusions (14,132 of 14,554 points, line 5,523 of 5,576, branch 8,609 of 8,978), 250 of 250 cover bins hit, on the data of the two-core CI run | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
+| ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +686.6 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 65,754 cells, 9,226 um2, setup +237.75 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
+| ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +631.8 ps at WC on the same path (128 register bits). The collar alone, 66,406 cells and 9,453 um2, fails setup by -62.91 ps on a path that is not the decoder's: the functional read valid through the port's source select to the macro request outputs, one select net driving 273 loads before placement (see `dv/known_issues.txt`) | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
 | Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
 
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and
@@ -244,6 +246,7 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | not laid out to the end on the release sources: two attempts were stopped by the out-of-memory killer beside the hub's detailed routing, one in global routing and one in detailed routing after global routing gave 28,930 cells, 4,516 um2, setup +468 ps and hold +30.4 ps. Its last complete layout, on earlier sources, passed: 26,970 cells, every net routed, 0 router DRC violations, setup +638.5 ps (WC) and +1,036 ps (BC), hold +49.6 ps (WC) and +19.6 ps (BC) | `make pnr` |
 | Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | not laid out to the end on the release sources: two attempts were stopped, the last by the out-of-memory killer in detailed routing after global routing gave 17,462 cells, 2,688 um2, setup +789.4 ps and hold +30.1 ps. Its last complete layout, on earlier sources, passed: 16,365 cells, every net routed, 0 router DRC violations, setup +674 ps (WC) and +1,139 ps (BC), hold +37.5 ps (WC) and +23.5 ps (BC) | `make pnr` |
+| Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22) | 17,371 cells and 2,613 um2 after synthesis. 22,086 nets, every one routed, 0 router DRC violations. Setup +876.9 ps (WC) and +1,252.7 ps (BC), hold +62.4 ps (WC) and +27.0 ps (BC). 780 ports, each with a minimum and a maximum delay. 6,209 s on a loaded machine | `make pnr PNR_UNITS=collar3` |
 | Hub, with the FIFO's fakeregfile_64x64 macros | 48,035 cells and 7,369 um2 after synthesis. 59,928 nets, every one routed, 0 router DRC violations. Setup +286.0 ps (WC) and +616.6 ps (BC), hold +65.3 ps (WC) and +6.9 ps (BC, at a FIFO macro write-data input), no failing endpoint. 1,357 ports, each with a minimum and a maximum delay. 13,011 s on a loaded machine | `make pnr` |
 | Layout netlist, `amb_pnr_top` | 118,576 cells, 18,418 um2 after synthesis | `make gates` |
 | Reset from X, Icarus | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 8 macros known at 410 edges each | `make gates` |
@@ -254,9 +257,14 @@ passing on the netlist, and every control output known after reset from X):
 `dv/known_issues.txt` lists every failing test, missed or unmeasured target, check not run and
 weakness of the design, with its reason. No test fails. In short:
 
-- `make pnr` passes on the hub and on collar 1 from the release sources. Collars 0 and 2 were
-  stopped by the out-of-memory killer beside the hub's routing, and their last complete layouts
-  are from earlier sources.
+- `make pnr` passes on the hub and on collar 1 from the release sources, and on the ECC collar 3.
+  Collars 0 and 2 were stopped three times each, by the out-of-memory killer beside other layouts
+  or to keep memory for the ECC collar's, and their last complete layouts are from earlier
+  sources.
+- The ECC sweep build's 137-bit collar, synthesized alone, misses setup by 62.91 ps on the
+  functional select to its macro outputs before placement (its decoder path meets timing). On an
+  ECC collar a two-bit misread in the online test's first read is written back, as the
+  specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The two-core CI run takes 102 min 41 s on a loaded machine, past its 60 minutes, and the whole
   64-collar build has not been synthesized.
 - On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests

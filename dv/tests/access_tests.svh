@@ -352,7 +352,7 @@ class amb_test_reg_access extends amb_access_test;
     rw.push_back('{REG_HAMMER_COUNT, 32'h0000_FFFF, "HAMMER_COUNT"});
     rw.push_back('{REG_PAUSE_CYCLES, 32'h00FF_FFFF, "PAUSE_CYCLES"});
     rw.push_back('{REG_WALK_BASE, 32'h0001_FFFF, "WALK_BASE"});
-    rw.push_back('{REG_INT_ENABLE, 32'h0000_003F, "INT_ENABLE"});
+    rw.push_back('{REG_INT_ENABLE, 32'h0000_00FF, "INT_ENABLE"});
     rw.push_back('{REG_GROUP_TIMEOUT + 16'(8 * (cfg.num_groups - 1)), 32'hFFFF_FFFF, "GROUP_TIMEOUT"
                  });
     rw.push_back('{REG_PROG_DESC_LO + 16'(8 * 17), 32'hFFFF_FFFF, "PROG_DESC_LO[17]"});

@@ -787,8 +787,11 @@ module amb_cover_ecc_read (
 
   amb_ecc_read_cg read_cover = new;
 
+  // Sampled on every read, a clean one falling in no bin. On a collar without ECC both flags are
+  // constant 0, and a sample call that Verilator folds away leaves the group's counters
+  // uninitialized, which then read as random counts.
   always @(posedge clk) begin
-    if (rst_n && rd_valid && (corrected || uncorrectable)) begin
+    if (rst_n && rd_valid) begin
       read_cover.sample({uncorrectable, corrected});
     end
   end

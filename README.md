@@ -182,20 +182,20 @@ Figures come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 125 passed, 0 failed (11 unit benches, 114 top-level runs) in the two-core CI run below. The tests added after that run pass when run alone on the same RTL: `tap_core_lost`, `tap_reset_taken`, `tap_shift_reset` and `tap_reset_both_taken` on build 1, the tightened `reset_domains`, `tap_reset_kept` and `tap_reset_both` on builds 0 and 1, `online_intrusion` on builds 2 and 4, and the 11 unit benches with their exit status checked. On the final sources every `tap_`, `reset_domains` and `online_intrusion` line of builds 0, 1, 2 and 4 ran again in one `dv/run_tests.sh` run: 23 passed, 0 failed. No whole `make test` of the final lists was run | all pass | `make test` |
-| Whole CI run, two cores | 184 passed, 0 failed in 102 min 41 s (11,337 CPU seconds), with the layout of the hub and synthesis running on the other six cores; the sources since add about 100 CPU seconds of tests, and no whole two-core run of them finished (see `dv/known_issues.txt`) | within 60 minutes on two cores, all pass | `.ci/run` |
+| Tests (unit benches and top-level lists) | 152 passed, 2 failed in the CI run on the ECC sources (13 unit benches and 141 top-level runs, the 18 ECC runs on builds 0 and 6 among them, all passing). The two failures were `reg_access` on build 1, whose expected INT_ENABLE bits were still six wide (fixed; the test then passed on builds 0 and 1), and the area synthesis of `tb_bira_mc`, which found no ASAP7 library because that run was started without `FLOW_HOME` | all pass | `make test` |
+| Whole CI run, two cores | not measured on the ECC sources: the two-core run was stopped when build 0's compile with coverage passed the 30-minute build time-out beside the lint lane (the time-out is now an hour). The sources were then run on eight cores (`JOBS=4`) beside a layout, to have every stage's verdict before landing. Release 1.0: 184 passed, 0 failed in 102 min 41 s (11,337 CPU seconds) | within 60 minutes on two cores, all pass | `.ci/run` |
 | Runs outside CI | 23 passed, 0 failed (20 list lines on builds 2 and 4, `tb_access` on build 4, the repair bench on builds 3 and 4, scheduler configuration 98), 18 min 39 s and 2,349 CPU seconds at `JOBS=2`. `online_intrusion` on builds 2 and 4 has since moved back to `make test` | all pass | `make regress` |
-| Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 5 clean | clean | `make lint` |
-| Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 5 | clean | `make elab` |
-| Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%) | within 2% | `make test` (`march_keyon_throughput`) |
+| Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
+| Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
+| Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%), with ECC on five collars | within 2% | `make test` (`march_keyon_throughput`) |
 | Operation rate | one access per cycle inside every element, every collar | one per cycle | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
 | Element turnaround | 0 idle cycles on every collar of the key-on, at most 4 after a width-15 LFSR element | at most 6 | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
 | Repair rate, ESP and RM, per spare configuration | lowest 97.47% (ESP, 3 spare rows and 3 spare IOs), 98.50% and 98.59% at 4 and 4, 0 false claims over 36,000 maps | at least 97%, no false claim | `make test` (`tb_bira_mc`) |
-| Functional wait under online test, 90% traffic, highest rate | 2 cycles worst on every collar, no read wrong, every word as found | at most 2, no corruption | `make test` (`online_intrusion`, `tb_amb_online`) |
+| Functional wait under online test, 90% traffic, highest rate | 2 cycles worst on every collar of builds 0 and 6 (ECC collars included), no read wrong, every word as found | at most 2, no corruption | `make test` (`online_intrusion`, `tb_amb_online`) |
 | Power-up repair load, default build, every spare in use | 841 cycles (701-bit chain, 81 records, fuse read latency 4) | at most 4,096 | `make test` (`fuse_load_applied`, `tb_amb_repair`) |
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records) | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
-| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W). 26 passed, 0 failed. | proved | `make formal` |
+| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. 50 passed, 0 failed, with the SVA twins | proved | `make formal` |
 | Mutants (30 drawn over ten units) | 27 killed by their tests, 3 proved equivalent by eqy (m16, m23, m28), 0 waived. 30 passed, 0 failed. | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 97.1% after exclusions (14,132 of 14,554 points, line 5,523 of 5,576, branch 8,609 of 8,978), 250 of 250 cover bins hit, on the data of the two-core CI run | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |

@@ -235,5 +235,5 @@ in the same way. Its five findings are fixed in the architecture and in the inte
        to the output port with its 30% output budget. The path from the macro's read data through
        the steering, the held-word select and the decoder to that register is a named check at the
        slow corner, for a 64-bit and a 128-bit lane.
-     - ``make synth``, the decoder path check (build 0's 64-bit lanes, and build 6's 128-bit collar
-       synthesized alone)
+     - ``make synth``, the decoder path check (``BUILD=0 SYNTH_UNIT=collar0`` for a 64-bit lane,
+       ``BUILD=6 SYNTH_UNIT=collar2`` for the 128-bit lane, each collar synthesized alone)

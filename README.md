@@ -196,8 +196,8 @@ Figures come from the named make target on an 8-core machine.
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records) | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. 50 passed, 0 failed, with the SVA twins | proved | `make formal` |
-| Mutants (30 drawn over ten units) | 27 killed by their tests, 3 proved equivalent by eqy (m16, m23, m28), 0 waived. 30 passed, 0 failed. | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, default build | 97.1% after exclusions (14,132 of 14,554 points, line 5,523 of 5,576, branch 8,609 of 8,978), 250 of 250 cover bins hit, on the data of the two-core CI run | 90% and every bin | `make coverage` |
+| Mutants (40 rows: the 30 of release 1.0, and 10 drawn over the new ECC lines, half in control) | Release 1.0's 30: 27 killed, 3 proved equivalent by eqy (m16, m23, m28), 0 waived. The 10 ECC rows, each run alone against its bench: 7 killed, 3 proved equivalent by eqy (m34, m40, m42, loops in functions that only build constant tables), 0 waived. The whole table on the ECC sources was still running in the CI run at landing | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
+| Line and branch coverage of the RTL, default build | 97.1% after exclusions (14,617 of 15,061 points, line 5,715 of 5,799, branch 8,902 of 9,262), 274 of 274 cover bins hit, on the data of the CI run of the ECC sources, with the exclusions as they landed. That run's check failed on random counts in the ECC read-flag group (a cover sample that Verilator folds away leaves the group's counters uninitialized), which the landed sources fix by sampling every read; the rerun of `make coverage` on them had not finished at landing | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +686.6 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 65,754 cells, 9,226 um2, setup +237.75 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +631.8 ps at WC on the same path (128 register bits). The collar alone, 66,406 cells and 9,453 um2, fails setup by -62.91 ps on a path that is not the decoder's: the functional read valid through the port's source select to the macro request outputs, one select net driving 273 loads before placement (see `dv/known_issues.txt`) | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |

@@ -199,8 +199,9 @@ Figures come from the named make target on an 8-core machine.
 | Mutants (40 rows: the 30 of release 1.0, and 10 drawn over the new ECC lines, half in control) | Release 1.0's 30: 27 killed, 3 proved equivalent by eqy (m16, m23, m28), 0 waived. The 10 ECC rows, each run alone against its bench: 7 killed, 3 proved equivalent by eqy (m34, m40, m42, loops in functions that only build constant tables), 0 waived. The whole table on the ECC sources was still running in the CI run at landing | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 97.1% after exclusions (14,617 of 15,061 points, line 5,715 of 5,799, branch 8,902 of 9,262), 274 of 274 cover bins hit, on the data of the CI run of the ECC sources, with the exclusions as they landed. That run's check failed on random counts in the ECC read-flag group (a cover sample that Verilator folds away leaves the group's counters uninitialized), which the landed sources fix by sampling every read; the rerun of `make coverage` on them had not finished at landing | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
+| Synthesis and timing, default build with ECC | 627,293 cells, 89,209 um2. Setup at WC +208.13 ps on `clk` and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +644.8 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +686.6 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 65,754 cells, 9,226 um2, setup +237.75 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
-| ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +631.8 ps at WC on the same path (128 register bits). The collar alone, 66,406 cells and 9,453 um2, fails setup by -62.91 ps on a path that is not the decoder's: the functional read valid through the port's source select to the macro request outputs, one select net driving 273 loads before placement (see `dv/known_issues.txt`) | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
+| ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +631.8 ps at WC on the same path (128 register bits). The collar alone, 66,406 cells and 9,453 um2, fails setup by -62.91 ps on a path that is not the decoder's: the single lane enable of its 137-bit lane drives every write-mask bit of both macro requests, 273 loads on one buffer before placement (see `dv/known_issues.txt`) | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
 | Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
 
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and
@@ -262,7 +263,7 @@ weakness of the design, with its reason. No test fails. In short:
   or to keep memory for the ECC collar's, and their last complete layouts are from earlier
   sources.
 - The ECC sweep build's 137-bit collar, synthesized alone, misses setup by 62.91 ps on the
-  functional select to its macro outputs before placement (its decoder path meets timing). On an
+  lane enable's fan-out to its macro write masks before placement (its decoder path meets timing). On an
   ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The two-core CI run takes 102 min 41 s on a loaded machine, past its 60 minutes, and the whole

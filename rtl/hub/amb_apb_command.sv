@@ -101,13 +101,6 @@ module amb_apb_command
     return m;
   endfunction
 
-  function automatic logic [MAX_COLLARS-1:0] ecc_collar_mask(input amb_cfg_t cfg);
-    logic [MAX_COLLARS-1:0] m;
-    m = '0;
-    for (int c = 0; c < int'(cfg.num_collars); c++) m[c] = shape_has_ecc(cfg.shape[c]);
-    return m;
-  endfunction
-
   function automatic logic [MAX_COLLARS-1:0][ECC_LANE_W-1:0] ecc_lanes_table(input amb_cfg_t cfg);
     logic [MAX_COLLARS-1:0][ECC_LANE_W-1:0] t;
     t = '0;
@@ -126,6 +119,13 @@ module amb_apb_command
     return t;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [MAX_COLLARS-1:0] ecc_collar_mask(
+      input logic [MAX_COLLARS-1:0][ECC_LANE_W-1:0] lanes);
+    logic [MAX_COLLARS-1:0] m;
+    for (int c = 0; c < MAX_COLLARS; c++) m[c] = (lanes[c] != '0);
+    return m;
+  endfunction
 
   function automatic logic program_legal(input logic [PROG_ID_W-1:0] prog);
     return (prog <= PROG_CHECKER)
@@ -249,8 +249,8 @@ module amb_apb_command
   localparam logic [MAX_COLLARS-1:0] CollarMask = collar_mask(CFG);
   localparam logic [15:0] OnlineRateReset = 16'd16;
   localparam logic [7:0] OnlineThresholdReset = 8'd4;
-  localparam logic [MAX_COLLARS-1:0] EccCollars = ecc_collar_mask(CFG);
   localparam logic [MAX_COLLARS-1:0][ECC_LANE_W-1:0] EccLanes = ecc_lanes_table(CFG);
+  localparam logic [MAX_COLLARS-1:0] EccCollars = ecc_collar_mask(EccLanes);
   localparam logic [MAX_COLLARS-1:0][ECC_POS_W-1:0] EccLaneW = ecc_lane_w_table(CFG);
 
   // Decode

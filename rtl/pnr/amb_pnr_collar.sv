@@ -18,53 +18,29 @@ module amb_pnr_collar
     output amb_func_rsp_t func_rsp
 );
 
-  // LINK
-  amb_cmd_t collar_cmd;
-  amb_rsp_t collar_rsp;
-  logic collar_fail_valid;
-  logic collar_fail_ready;
-  amb_fail_t collar_fail;
-
-  amb_link #(
-      .STAGES(int'(CFG.link_stages))
-  ) u_link (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .hub_cmd          (hub_cmd),
-      .hub_rsp          (hub_rsp),
-      .hub_fail_valid   (hub_fail_valid),
-      .hub_fail_ready   (hub_fail_ready),
-      .hub_fail         (hub_fail),
-      .collar_cmd       (collar_cmd),
-      .collar_rsp       (collar_rsp),
-      .collar_fail_valid(collar_fail_valid),
-      .collar_fail_ready(collar_fail_ready),
-      .collar_fail      (collar_fail)
-  );
-
-  // COLLAR
+  // LINK AND COLLAR
   amb_mem_req_t mem_req;
   amb_mem_rsp_t mem_rsp;
   amb_mem_req_t spare_req;
   amb_mem_rsp_t spare_rsp;
 
-  amb_collar #(
-      .SHAPE    (CFG.shape[COLLAR_ID]),
+  amb_synth_collar #(
+      .BUILD    (BUILD_LAYOUT),
       .COLLAR_ID(COLLAR_ID)
-  ) u_collar (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cmd       (collar_cmd),
-      .rsp       (collar_rsp),
-      .fail_valid(collar_fail_valid),
-      .fail      (collar_fail),
-      .fail_ready(collar_fail_ready),
-      .func_req  (func_req),
-      .func_rsp  (func_rsp),
-      .mem_req   (mem_req),
-      .mem_rsp   (mem_rsp),
-      .spare_req (spare_req),
-      .spare_rsp (spare_rsp)
+  ) u_synth_collar (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hub_cmd       (hub_cmd),
+      .hub_rsp       (hub_rsp),
+      .hub_fail_valid(hub_fail_valid),
+      .hub_fail_ready(hub_fail_ready),
+      .hub_fail      (hub_fail),
+      .func_req      (func_req),
+      .func_rsp      (func_rsp),
+      .mem_req       (mem_req),
+      .mem_rsp       (mem_rsp),
+      .spare_req     (spare_req),
+      .spare_rsp     (spare_rsp)
   );
 
   // MACROS
@@ -78,10 +54,5 @@ module amb_pnr_collar
       .spare_req(spare_req),
       .spare_rsp(spare_rsp)
   );
-
-  // CONFIGURATION CHECK
-  if (COLLAR_ID >= int'(CFG.num_collars)) begin : g_collar_error
-    $error("amb_pnr_collar: the layout build has no collar %0d", COLLAR_ID);
-  end
 
 endmodule

@@ -71,11 +71,12 @@ class amb_ecc_code;
     return syn == 0 ? ECC_OK : ECC_CE;
   endfunction
 
-  // Stored word of functional data, every lane encoded
+  // Stored word of functional data, every lane encoded, or the data itself without ECC
   static function amb_word_t encode(amb_shape_t shape, logic [MAX_DATA_W-1:0] data);
     int unsigned d = ecc_data_w(shape.ecc);
     int unsigned w = lane_w(shape.ecc);
     amb_word_t stored = '0;
+    if (!shape_has_ecc(shape)) return amb_word_t'(data);
     for (int unsigned l = 0; l < shape_lanes(shape); l++) begin
       amb_word_t lane_data = '0;
       amb_word_t lane;

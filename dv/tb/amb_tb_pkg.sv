@@ -10,7 +10,6 @@
 // response of the last access in last_err.
 package amb_tb_pkg;
   import amb_pkg::*;
-  import amb_ecc_pkg::*;
   import amb_model_pkg::*;
 
   // remote_bitbang server (amb_bitbang.c)
@@ -494,34 +493,10 @@ package amb_tb_pkg;
   endclass
 
   // ECC CODE
-  // Column of data bit i of a lane, syndrome bit j in bit j
-  function automatic int unsigned tb_ecc_column(input amb_ecc_e e, input int unsigned i);
-    case (e)
-      ECC_D16: return int'(ECC_H16[i]);
-      ECC_D32: return int'(ECC_H32[i]);
-      ECC_D64: return int'(ECC_H64[i]);
-      default: return int'(ECC_H128[i]);
-    endcase
-  endfunction
-
-  // Stored word of functional data: lane l at stored bits l(d+k) up, data low and check bits
-  // high. Check bit j is the XOR of the lane's data bits whose column has bit j set. Without ECC
-  // the data is stored as it is.
+  // Stored word of functional data, from the reference model's encoder
   function automatic amb_word_t tb_ecc_store(input amb_shape_t s,
                                              input logic [MAX_DATA_W-1:0] data);
-    amb_word_t stored = '0;
-    int unsigned d = ecc_data_w(s.ecc);
-    int unsigned k = ecc_check_w(s.ecc);
-    if (!shape_has_ecc(s)) return amb_word_t'(data);
-    for (int unsigned l = 0; l < shape_lanes(s); l++) begin
-      int unsigned check = 0;
-      for (int unsigned i = 0; i < d; i++) begin
-        stored[l*(d+k)+i] = data[l*d+i];
-        if (data[l*d+i]) check ^= tb_ecc_column(s.ecc, i);
-      end
-      for (int unsigned j = 0; j < k; j++) stored[l*(d+k)+d+j] = check[j];
-    end
-    return stored;
+    return amb_ecc_code::encode(s, data);
   endfunction
 
   // FUNCTIONAL TRAFFIC AND SCOREBOARD

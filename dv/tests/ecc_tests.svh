@@ -1983,6 +1983,286 @@ class amb_test_ecc_regs extends amb_ecc_test_base;
   endtask
 endclass
 
+// LANE-GRANULAR WRITES
+// Every lane mask, none and all included, goes to a word that is read back after each write.
+// First on words of every ECC collar, with an injection armed in the top lane that the masks
+// without it leave armed; a whole-word collar gets the partial byte enables too and writes every
+// lane. The macro words must then hold the model's codewords. The ECC collar with the most lanes
+// then takes the masks on the word the online engine holds until each mask has met a hold
+// window, a CAM word after a WORD repair takes them without reaching the main macro, and the
+// words of a row moved to a spare row take them, with the spare-row macro holding the model's
+// codewords.
+class amb_test_ecc_lane_writes extends amb_ecc_test_base;
+  int unsigned partial = 0;  // writes of some but not all lanes
+  int unsigned empty = 0;  // writes of no lane
+
+  function amb_word_t stored_bits(int unsigned c);
+    return (amb_word_t'(1) << cfg.shape[c].data_bits) - 1;
+  endfunction
+
+  // Random data with the byte enables of the lane mask, then a read of the word
+  function void lane_write(int unsigned c, int unsigned a, int unsigned lanes, bit read = 1'b1);
+    env.func[c].push_write(a, kit.random_data() & board(c).func_mask(),
+                           amb_ecc_code::lane_be(cfg.shape[c], lanes));
+    if (read) kit.read(c, a);
+    if (!cfg.shape[c].whole_word) begin
+      if (lanes == 0) empty++;
+      else if (lanes != board(c).all_lanes()) partial++;
+    end
+  endfunction
+
+  function void every_mask(int unsigned c, int unsigned a);
+    int unsigned masks[$];
+    for (int unsigned m = 0; m <= board(c).all_lanes(); m++) masks.push_back(m);
+    masks.shuffle();
+    foreach (masks[k]) lane_write(c, a, masks[k]);
+  endfunction
+
+  // ECC collar without the whole-word flag with the most lanes, then the fewest words, then the
+  // fewest spare rows; with spare rows only if asked
+  function int pick_collar(bit need_spare_row);
+    int best = -1;
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      amb_shape_t s = cfg.shape[c];
+      amb_shape_t b;
+      if (s.whole_word || (need_spare_row && s.spare_rows == 0)) continue;
+      if (best < 0) begin
+        best = c;
+        continue;
+      end
+      b = cfg.shape[best];
+      if (shape_lanes(s) > shape_lanes(b) ||
+          (shape_lanes(s) == shape_lanes(b) &&
+           (s.words < b.words || (s.words == b.words && s.spare_rows < b.spare_rows))))
+        best = c;
+    end
+    return best;
+  endfunction
+
+  // Hold windows of physical word p in the main macro log: the engine's first read, inverse
+  // write, second read and restore
+  function bit in_window(int unsigned c, int unsigned p, longint cycle);
+    amb_fault_array main = main_array(c);
+    int step = 0;
+    longint first = 0;
+    foreach (main.access_log[i]) begin
+      if (main.access_log[i].word != p) continue;
+      case (step)
+        0:
+        if (!main.access_log[i].write) begin
+          first = main.access_log[i].cycle;
+          step = 1;
+        end
+        1, 3: step = main.access_log[i].write ? step + 1 : step;
+        2: step = main.access_log[i].write ? 2 : 3;
+        default: ;
+      endcase
+      if (step == 4) begin
+        if (cycle >= first && cycle <= main.access_log[i].cycle) return 1'b1;
+        step = 0;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // MACRO WORDS
+  task automatic macro_words();
+    int unsigned words[int unsigned][$];
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      kit.pick_words(c, 4, words[c]);
+      kit.fill(c, words[c]);
+    end
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      kit.arm(c, board(c).lanes - 1, 2'b01, random_pos(c), 0);
+      // Ascending, so that every mask without the top lane comes before the write that takes it
+      for (int unsigned m = 0; m <= board(c).all_lanes(); m++) lane_write(c, words[c][0], m);
+      for (int j = 1; j < words[c].size(); j++) every_mask(c, words[c][j]);
+    end
+    kit.quiesce();
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      check(board(c).report.taken, $sformatf("collar %0d: model did not take the injection", c));
+      kit.expect_state(c, "after every lane mask");
+      foreach (words[c][j]) begin
+        int unsigned a = words[c][j];
+        amb_word_t held = main_array(c).cells[phys(c, a)] & stored_bits(c);
+        check(held == board(c).image[a], $sformatf(
+              "collar %0d: macro word of word %0d holds 0x%0h, model 0x%0h", c, a, held,
+              board(c).image[a]));
+      end
+      kit.capture_check(c, "every lane mask on macro words");
+    end
+    kit.expect_ints("every lane mask on macro words");
+  endtask
+
+  // WORD HELD BY THE ONLINE TEST
+  task automatic held_words(int unsigned c);
+    int unsigned list[$] = '{c};
+    int unsigned all = board(c).all_lanes();
+    int unsigned met[int unsigned];  // writes inside a hold window by lane mask
+    bit targets[int unsigned];
+    int trial = 0;
+    zero_fill(list);
+    online_config(0, 0, mask_of(list));
+    reg_write_ok(REG_INT_STATUS, 32'h1 << INT_ONLINE_ERR);
+    log_on(c, 1'b1);
+    online_start();
+    board(c).report.online_start();
+    wait_clk(200);
+    // Functional reads would reach the macro log, so the words are read after the stop
+    while (trial < 400 && met.size() <= all) begin
+      int unsigned m = trial % (all + 1);
+      int position = last_logged_word(c);
+      int unsigned t = position < 0 ? 0 : (position + (trial / (all + 1)) % 2) % cfg.shape[c].words;
+      lane_write(c, t, m, 1'b0);
+      kit.quiesce();
+      targets[t] = 1'b1;
+      if (in_window(c, phys(c, t), longint'(board(c).write_cycle[t])))
+        met[m] = (met.exists(m) ? met[m] : 0) + 1;
+      trial++;
+    end
+    online_stop();
+    log_on(c, 1'b0);
+    info($sformatf("collar %0d: %0d writes to the word under online test, %0d lane masks of %0d met a hold window",
+                   c, trial, met.size(), all + 1));
+    for (int unsigned m = 0; m <= all; m++)
+      check(met.exists(m), $sformatf("collar %0d: no write of lane mask %0d met a hold window", c,
+                                     m));
+    expect_int(INT_ONLINE_ERR, 1'b0, "online test with lane writes to the held word");
+    foreach (targets[t]) begin
+      amb_word_t held = main_array(c).cells[phys(c, t)] & stored_bits(c);
+      check(held == board(c).image[t], $sformatf(
+            "collar %0d: macro word of word %0d holds 0x%0h after the online test, model 0x%0h", c,
+            t, held, board(c).image[t]));
+      kit.read(c, t);
+    end
+    kit.quiesce();
+    kit.capture_check(c, "lane masks written to the held word");
+  endtask
+
+  // CAM WORD
+  task automatic cam_word(int unsigned c);
+    amb_result_t result;
+    amb_fault_stuck fault;
+    bit pass;
+    int unsigned x = $urandom_range(int'(cfg.shape[c].words) - 1);
+    int unsigned collars[$] = '{c};
+    int unsigned reads;
+    int unsigned writes;
+    longint first;
+    fault = new(phys(c, x), $urandom_range(int'(cfg.shape[c].data_bits) - 1), random_bit());
+    main_array(c).inject(fault);
+    march(collars, MODE_RAW, pass);
+    fault_rows = new[cfg.num_collars];
+    fault_words = new[cfg.num_collars];
+    fail_ops = new[cfg.num_collars];
+    maps = new[cfg.num_collars];
+    model_map(c);
+    check_result(c, 1, result);
+    check(result.words_used == 1 && result.state.word[0] == x, $sformatf(
+          "collar %0d: CAM entry for word %0d expected%s", c, x, amb_state_text(result.state)));
+    repair_apply();
+    foreach (kit.boards[k]) if (cfg.shape[k].group == cfg.shape[c].group) kit.boards[k].set_all('0);
+    board(c).image.delete(x);
+    board(c).known_lanes.delete(x);
+    log_on(c, 1'b1);
+    lane_write(c, x, board(c).all_lanes());
+    every_mask(c, x);
+    lane_write(c, x, 0);
+    kit.quiesce();
+    kit.capture_check(c, $sformatf("every lane mask on CAM word %0d", x));
+    logged(c, phys(c, x), reads, writes, first);
+    check(reads == 0 && writes == 0, $sformatf(
+          "collar %0d: CAM word %0d reached the main macro (%0d reads, %0d writes)", c, x, reads,
+          writes));
+    log_on(c, 1'b0);
+  endtask
+
+  // SPARE ROW
+  task automatic spare_row_words(int unsigned c);
+    amb_result_t result;
+    bit pass;
+    int unsigned row = $urandom_range(rows_of(c) - 1);
+    int unsigned collars[$] = '{c};
+    int unsigned addrs[$];
+    int spare = -1;
+    bad_row(c, row);
+    march(collars, MODE_RAW, pass);
+    fault_rows = new[cfg.num_collars];
+    fault_words = new[cfg.num_collars];
+    fail_ops = new[cfg.num_collars];
+    maps = new[cfg.num_collars];
+    model_map(c);
+    check_result(c, 1, result);
+    for (int j = int'(cfg.shape[c].spare_rows) - 1; j >= 0; j--)
+      if (result.state.row_valid[j] && result.state.row[j] == row) spare = j;
+    check(spare >= 0, $sformatf("collar %0d: a spare row for row %0d expected%s", c, row,
+                                amb_state_text(result.state)));
+    if (spare < 0) return;
+    repair_apply();
+    foreach (kit.boards[k]) if (cfg.shape[k].group == cfg.shape[c].group) kit.boards[k].set_all('0);
+    row_addresses(c, row, addrs);
+    log_on(c, 1'b1);
+    foreach (addrs[k]) every_mask(c, addrs[k]);
+    foreach (addrs[k]) lane_write(c, addrs[k], 0);
+    kit.quiesce();
+    kit.capture_check(c, $sformatf("every lane mask on the words of row %0d in spare row %0d", row,
+                                   spare));
+    foreach (addrs[k]) begin
+      int unsigned a = addrs[k];
+      int unsigned reads;
+      int unsigned writes;
+      longint first;
+      amb_word_t held = spare_array(c).cells[spare*cfg.shape[c].mux+a%cfg.shape[c].mux] &
+          stored_bits(c);
+      check(held == board(c).image[a], $sformatf(
+            "collar %0d: spare-row word of word %0d holds 0x%0h, model 0x%0h", c, a, held,
+            board(c).image[a]));
+      logged(c, phys(c, a), reads, writes, first);
+      check(reads == 0 && writes == 0, $sformatf(
+            "collar %0d: word %0d of the replaced row reached the main macro (%0d reads, %0d writes)",
+            c, a, reads, writes));
+    end
+    log_on(c, 1'b0);
+  endtask
+
+  virtual task run();
+    int online_collar;
+    int row_collar;
+    bit cam = 1'b0;
+    bit wide = 1'b0;
+    ecc_setup();
+    foreach (kit.collars[k])
+      if (board(kit.collars[k]).lanes > 1 && !cfg.shape[kit.collars[k]].whole_word) wide = 1'b1;
+    macro_words();
+
+    online_collar = pick_collar(1'b0);
+    check(online_collar >= 0, "no ECC collar with byte enables for the online test");
+    if (online_collar >= 0) held_words(online_collar);
+
+    foreach (kit.collars[k]) begin
+      int unsigned c = kit.collars[k];
+      if (!cam && cfg.shape[c].bira == BIRA_WORD) begin
+        cam_word(c);
+        cam = 1'b1;
+      end
+    end
+    if (!cam) info("no ECC collar of the build has a word CAM, so no CAM word takes lane writes");
+
+    row_collar = pick_collar(1'b1);
+    if (row_collar >= 0) spare_row_words(row_collar);
+    else info("no ECC collar of the build has a spare row, so no spare-row word takes lane writes");
+
+    kit.expect_ints("lane writes");
+    info($sformatf("%0d writes of some lanes, %0d of no lane", partial, empty));
+    check(empty != 0, "no write of no lane");
+    check(!wide || partial != 0, "no write of some lanes on a collar of several lanes");
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_ecc_test_create(string name);
   case (name)
@@ -2020,6 +2300,10 @@ function automatic amb_test_base amb_ecc_test_create(string name);
     end
     "ecc_regs": begin
       amb_test_ecc_regs test = new();
+      return test;
+    end
+    "ecc_lane_writes": begin
+      amb_test_ecc_lane_writes test = new();
       return test;
     end
     default: return null;

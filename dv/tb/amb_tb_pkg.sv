@@ -492,13 +492,6 @@ package amb_tb_pkg;
     endfunction
   endclass
 
-  // ECC CODE
-  // Stored word of functional data, from the reference model's encoder
-  function automatic amb_word_t tb_ecc_store(input amb_shape_t s,
-                                             input logic [MAX_DATA_W-1:0] data);
-    return amb_ecc_code::encode(s, data);
-  endfunction
-
   // FUNCTIONAL TRAFFIC AND SCOREBOARD
   localparam int unsigned TB_MAX_LANES = 1 << ECC_LANE_W;
 

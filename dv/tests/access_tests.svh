@@ -77,7 +77,7 @@ class amb_access_test extends amb_test_base;
         rec.elem = '0;
         rec.op = OP_IDX_W'(op);
         rec.addr = MAX_RAW_ADDR_W'(a);
-        rec.fail_bits = MAX_IO_W'(tb_ecc_store(cfg.shape[collar], data[a]));
+        rec.fail_bits = MAX_IO_W'(amb_ecc_code::encode(cfg.shape[collar], data[a]));
         expected.push_back(rec);
       end
     end
@@ -1585,7 +1585,7 @@ class amb_test_fifo_full_modes extends amb_access_test;
         rec.collar = COLLAR_ID_W'(collar);
         rec.op = OP_IDX_W'(op);
         rec.addr = MAX_RAW_ADDR_W'(seq[i]);
-        rec.fail_bits = MAX_IO_W'(tb_ecc_store(cfg.shape[collar], data[seq[i]]));
+        rec.fail_bits = MAX_IO_W'(amb_ecc_code::encode(cfg.shape[collar], data[seq[i]]));
         expected.push_back(rec);
       end
     end

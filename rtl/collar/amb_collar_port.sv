@@ -151,6 +151,7 @@ module amb_collar_port
   logic [IoW-1:0] wr_mask_in;
   logic [IoW-1:0] be_mask;
   logic [Grans-1:0] func_gran;
+  logic [DataW-1:0] func_wr_mask;
   logic [DataW-1:0] func_wr_bits;
 
   logic rd_spare;
@@ -280,10 +281,10 @@ module amb_collar_port
   // registers, so the functional request passes one mux level on each side.
   assign sel_test = test_q.valid;
 
-  // Functional write granules: bytes, or lanes on an ECC shape
+  // Functional write mask: bytes, or lanes on an ECC shape
   for (genvar i = 0; i < IoW; i++) begin : g_be
     if (i < DataW) begin : g_data
-      assign be_mask[i] = func_gran[i/GranW];
+      assign be_mask[i] = func_wr_mask[i];
     end else begin : g_spare
       assign be_mask[i] = 1'b0;
     end
@@ -512,13 +513,15 @@ module amb_collar_port
   if (Ecc) begin : g_ecc
     localparam amb_ecc_e Code = SHAPE.ecc;
     localparam int unsigned Lanes = shape_lanes(SHAPE);
-    localparam int unsigned LaneBytes = ecc_data_w(Code) / 8;
+    localparam int unsigned LaneW = ecc_data_w(Code);
+    localparam int unsigned LaneBytes = LaneW / 8;
     localparam int unsigned CheckW = ecc_check_w(Code);
     localparam int unsigned FuncBeW = shape_func_be_w(SHAPE);
 
     logic [DataW-1:0] wr_code;
     logic [Lanes-1:0] lane_en;
     logic [Lanes-1:0] inject_hit;
+    logic [Lanes-1:0][GranW-1:0] inject_sel;
     logic [Lanes-1:0][GranW-1:0] inject_bits;
     logic [FuncBeW-1:0] lane_be;
 
@@ -538,7 +541,10 @@ module amb_collar_port
 
     // ENCODE AND INJECT
     // The lane enable is the byte enable of the lane's lowest byte. The armed injection inverts
-    // its positions in the next accepted functional write of its lane.
+    // its positions in the next accepted functional write of its lane. The mask bits of a data
+    // byte take that byte's own enable and the check bits take the lane's enables in turn, which
+    // gives the same mask because a lane's enables are all equal (asserted below). One lane enable
+    // would otherwise drive every mask bit of a 137-bit lane in both macro requests and miss timing.
     amb_ecc_enc #(
         .ECC  (Code),
         .LANES(Lanes)
@@ -554,9 +560,13 @@ module amb_collar_port
       assign inject_hit[l] = inject_armed && (inject.lane == ECC_LANE_W'(l)) && lane_en[l];
 
       for (genvar b = 0; b < GranW; b++) begin : g_bit
-        assign inject_bits[l][b] = inject_hit[l] &&
+        localparam int unsigned LaneByte = (b < LaneW) ? b / 8 : (b - LaneW) % LaneBytes;
+
+        assign func_wr_mask[l*GranW+b] = SHAPE.whole_word || lane_be[l*LaneBytes+LaneByte];
+        assign inject_sel[l][b] = inject_armed && (inject.lane == ECC_LANE_W'(l)) &&
             ((inject.pos_valid[0] && (inject.pos[0] == ECC_POS_W'(b))) ||
              (inject.pos_valid[1] && (inject.pos[1] == ECC_POS_W'(b))));
+        assign inject_bits[l][b] = inject_sel[l][b] && func_wr_mask[l*GranW+b];
       end
     end
 
@@ -632,6 +642,10 @@ module amb_collar_port
   end else begin : g_no_ecc
     // A macro without write mask takes every functional write as a whole word.
     assign func_gran = SHAPE.whole_word ? '1 : func_req.wr_be[BeW-1:0];
+
+    for (genvar i = 0; i < DataW; i++) begin : g_mask
+      assign func_wr_mask[i] = func_gran[i/GranW];
+    end
     assign func_wr_bits = func_req.wr_data[DataW-1:0];
     assign first_data = ret_data;
     assign inject_taken = 1'b0;

@@ -40,7 +40,7 @@ case "$SYNTH_UNIT" in
     ;;
 esac
 DECODE_PATH="${DECODE_PATH:-$decode_default}"
-DECODE_REGISTER="${DECODE_REGISTER:-u_collar.u_port.g_ecc.rd_data_q}"
+DECODE_REGISTER="${DECODE_REGISTER:-u_collar.u_port.g_ecc.u_ecc.rd_data}"
 case "$SYNTH_UNIT:$DECODE_PATH" in
   *:none) ;;
   top:[0-9] | top:[1-5][0-9] | top:6[0-3]) decode_prefix="^g_collar\\[$DECODE_PATH\\]\\." ;;

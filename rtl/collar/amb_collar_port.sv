@@ -108,6 +108,7 @@ module amb_collar_port
     logic [DataW-1:0] held_data;
     logic [IoW-1:0] exp_data;
     amb_test_tag_t tag;
+    logic [AddrW-1:0] addr;  // logical word address, ECC shapes only
   } rd_pipe_t;
 
   test_reg_t test_q;
@@ -482,6 +483,7 @@ module amb_collar_port
     rd_pipe_d.held_data = rd_snap_data;
     rd_pipe_d.exp_data = test_q.op.exp_data[IoW-1:0];
     rd_pipe_d.tag = test_q.op.tag;
+    rd_pipe_d.addr = rd_log_addr[AddrW-1:0] & {AddrW{Ecc}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -511,134 +513,47 @@ module amb_collar_port
   // reads are decoded after the steering and the held-word select, and data, flags and error
   // event are registered, which adds one cycle to the read latency.
   if (Ecc) begin : g_ecc
-    localparam amb_ecc_e Code = SHAPE.ecc;
-    localparam int unsigned Lanes = shape_lanes(SHAPE);
-    localparam int unsigned LaneW = ecc_data_w(Code);
-    localparam int unsigned LaneBytes = LaneW / 8;
-    localparam int unsigned CheckW = ecc_check_w(Code);
     localparam int unsigned FuncBeW = shape_func_be_w(SHAPE);
 
-    logic [DataW-1:0] wr_code;
-    logic [Lanes-1:0] lane_en;
-    logic [Lanes-1:0] inject_hit;
-    logic [Lanes-1:0][GranW-1:0] inject_sel;
-    logic [Lanes-1:0][GranW-1:0] inject_bits;
-    logic [FuncBeW-1:0] lane_be;
+    logic rd_valid;
+    logic [FuncW-1:0] rd_data;
+    logic rd_corrected;
+    logic rd_uncorrectable;
 
-    logic [DataW-1:0] ret_fixed;
-    logic [FuncW-1:0] ret_func;
-    logic [Lanes-1:0] lane_ce;
-    logic [Lanes-1:0] lane_ue;
-    logic [Lanes-1:0][CheckW-1:0] lane_syndrome;
-    logic [Lat-1:0][AddrW-1:0] rd_addr_q;
-    amb_ecc_event_t event_d;
-
-    logic rd_valid_q;
-    logic [FuncW-1:0] rd_data_q;
-    logic rd_corrected_q;
-    logic rd_uncorrectable_q;
-    amb_ecc_event_t event_q;
-
-    // ENCODE AND INJECT
-    // The lane enable is the byte enable of the lane's lowest byte. The armed injection inverts
-    // its positions in the next accepted functional write of its lane. The mask bits of a data
-    // byte take that byte's own enable and the check bits take the lane's enables in turn, which
-    // gives the same mask because a lane's enables are all equal (asserted below). One lane enable
-    // would otherwise drive every mask bit of a 137-bit lane in both macro requests and miss timing.
-    amb_ecc_enc #(
-        .ECC  (Code),
-        .LANES(Lanes)
-    ) u_enc (
-        .data(func_req.wr_data[FuncW-1:0]),
-        .code(wr_code)
+    amb_collar_ecc #(
+        .SHAPE   (SHAPE),
+        .rd_ret_t(rd_pipe_t)
+    ) u_ecc (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .wr_data         (func_req.wr_data[FuncW-1:0]),
+        .wr_be           (func_req.wr_be[FuncBeW-1:0]),
+        .wr_go           (func_wr_go),
+        .wr_lane_en      (func_gran),
+        .wr_mask         (func_wr_mask),
+        .wr_code         (func_wr_bits),
+        .inject          (inject),
+        .inject_armed    (inject_armed),
+        .inject_taken    (inject_taken),
+        .rd_ret          (rd_ret),
+        .rd_code         (func_data),
+        .rd_fixed        (first_data),
+        .rd_valid        (rd_valid),
+        .rd_data         (rd_data),
+        .rd_corrected    (rd_corrected),
+        .rd_uncorrectable(rd_uncorrectable),
+        .ecc_event       (ecc_event)
     );
-
-    assign lane_be = func_req.wr_be[FuncBeW-1:0];
-
-    for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      assign lane_en[l] = SHAPE.whole_word || lane_be[l*LaneBytes];
-      assign inject_hit[l] = inject_armed && (inject.lane == ECC_LANE_W'(l)) && lane_en[l];
-
-      for (genvar b = 0; b < GranW; b++) begin : g_bit
-        localparam int unsigned LaneByte = (b < LaneW) ? b / 8 : (b - LaneW) % LaneBytes;
-
-        assign func_wr_mask[l*GranW+b] = SHAPE.whole_word || lane_be[l*LaneBytes+LaneByte];
-        assign inject_sel[l][b] = inject_armed && (inject.lane == ECC_LANE_W'(l)) &&
-            ((inject.pos_valid[0] && (inject.pos[0] == ECC_POS_W'(b))) ||
-             (inject.pos_valid[1] && (inject.pos[1] == ECC_POS_W'(b))));
-        assign inject_bits[l][b] = inject_sel[l][b] && func_wr_mask[l*GranW+b];
-      end
-    end
-
-    assign func_gran = lane_en;
-    assign func_wr_bits = wr_code ^ inject_bits;
-    assign inject_taken = func_wr_go && (|inject_hit);
-
-    // DECODE
-    // The online first read shares the decoder, and its save register takes the corrected code.
-    amb_ecc_dec #(
-        .ECC  (Code),
-        .LANES(Lanes)
-    ) u_dec (
-        .code      (func_data),
-        .code_fixed(ret_fixed),
-        .data      (ret_func),
-        .lane_ce   (lane_ce),
-        .lane_ue   (lane_ue),
-        .syndrome  (lane_syndrome)
-    );
-
-    assign first_data = ret_fixed;
-
-    // Logical word address of each read in flight, shifted in at stage 0
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) rd_addr_q <= '0;
-      else rd_addr_q <= (Lat * AddrW)'({rd_addr_q, rd_log_addr[AddrW-1:0]});
-    end
-
-    // Lowest lane of the reported class
-    always_comb begin
-      event_d = '0;
-      event_d.valid = (rd_ret.func || rd_ret.first) && ((|lane_ce) || (|lane_ue));
-      event_d.online = rd_ret.first;
-      event_d.ue = |lane_ue;
-      event_d.addr = MAX_WORD_ADDR_W'(rd_addr_q[Lat-1]);
-      for (int l = Lanes - 1; l >= 0; l--) begin
-        if (event_d.ue ? lane_ue[l] : lane_ce[l]) begin
-          event_d.lane = ECC_LANE_W'(l);
-          event_d.syndrome = ECC_SYN_W'(lane_syndrome[l]);
-        end
-      end
-    end
-
-    // READ REGISTER
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_valid_q <= 1'b0;
-        rd_data_q <= '0;
-        rd_corrected_q <= 1'b0;
-        rd_uncorrectable_q <= 1'b0;
-        event_q <= '0;
-      end else begin
-        rd_valid_q <= rd_ret.func;
-        rd_corrected_q <= rd_ret.func && (|lane_ce);
-        rd_uncorrectable_q <= rd_ret.func && (|lane_ue);
-        if (rd_ret.func) rd_data_q <= ret_func;
-        event_q <= event_d;
-      end
-    end
 
     always_comb begin
       func_rsp = '0;
       func_rsp.rd_ready = rd_ready;
       func_rsp.wr_ready = wr_ready;
-      func_rsp.rd_valid = rd_valid_q;
-      func_rsp.rd_corrected = rd_corrected_q;
-      func_rsp.rd_uncorrectable = rd_uncorrectable_q;
-      func_rsp.rd_data = MAX_DATA_W'(rd_data_q);
+      func_rsp.rd_valid = rd_valid;
+      func_rsp.rd_corrected = rd_corrected;
+      func_rsp.rd_uncorrectable = rd_uncorrectable;
+      func_rsp.rd_data = MAX_DATA_W'(rd_data);
     end
-
-    assign ecc_event = event_q;
   end else begin : g_no_ecc
     // A macro without write mask takes every functional write as a whole word.
     assign func_gran = SHAPE.whole_word ? '1 : func_req.wr_be[BeW-1:0];
@@ -646,10 +561,17 @@ module amb_collar_port
     for (genvar i = 0; i < DataW; i++) begin : g_mask
       assign func_wr_mask[i] = func_gran[i/GranW];
     end
+
     assign func_wr_bits = func_req.wr_data[DataW-1:0];
     assign first_data = ret_data;
     assign inject_taken = 1'b0;
     assign ecc_event = '0;
+
+    // The read address travels for the ECC error event only, so here it stays 0 and has no load.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_addr;
+    assign unused_addr = ^rd_ret.addr;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
       func_rsp = '0;
@@ -736,26 +658,7 @@ module amb_collar_port
   assert property (@(posedge clk) disable iff (!rst_n) rd_wait_q <= 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n) wr_wait_q <= 2'd2);
 
-  // ECC: whole lanes written, one decoded return per cycle, injection only by functional writes
-  if (Ecc) begin : g_ecc_assert
-    localparam int unsigned LaneBytes = ecc_data_w(SHAPE.ecc) / 8;
-
-    for (genvar l = 0; l < shape_lanes(SHAPE); l++) begin : g_lane
-      assert property (@(posedge clk) disable iff (!rst_n)
-          func_wr_go && !SHAPE.whole_word |->
-          (func_req.wr_be[l*LaneBytes+:LaneBytes] == '0) ||
-          (func_req.wr_be[l*LaneBytes+:LaneBytes] == '1))
-      else $error("amb_collar_port: byte enables of lane %0d neither all set nor all clear", l);
-    end
-
-    assert property (@(posedge clk) disable iff (!rst_n) !(rd_ret.func && rd_ret.first));
-    assert property (@(posedge clk) disable iff (!rst_n) inject_taken |-> func_wr_go && inject_armed);
-    assert property (@(posedge clk) disable iff (!rst_n) ecc_event.valid |-> $past(
-        rd_ret.func || rd_ret.first
-    ));
-    assert property (@(posedge clk) disable iff (!rst_n)
-        func_rsp.rd_corrected || func_rsp.rd_uncorrectable |-> func_rsp.rd_valid);
-  end else begin : g_no_ecc_assert
+  if (!Ecc) begin : g_no_ecc_assert
     assert property (@(posedge clk) disable iff (!rst_n)
         !inject_taken && !ecc_event.valid && !func_rsp.rd_corrected && !func_rsp.rd_uncorrectable);
   end

@@ -6,6 +6,7 @@ amb_repair_reg.sv
 amb_ecc_enc.sv
 amb_ecc_dec.sv
 amb_transparent.sv
+amb_collar_ecc.sv
 amb_collar_port.sv
 amb_ecc_report.sv
 amb_compare.sv

@@ -45,8 +45,9 @@ Block diagram
    |                                 +--> amb_bira --> amb_repair_reg --> steering, word CAM  |
    |                                      (fault table,  (chain segment,   amb_transparent   |
    |                                       allocation)    active state)    (online engine)   |
-   |   ECC collars: amb_ecc_enc after write acceptance, amb_ecc_dec and its register         |
-   |   in front of func_rsp, error records, capture and injection in the ECC report module   |
+   |   ECC collars: amb_collar_ecc in the port (amb_ecc_enc after write acceptance,          |
+   |   amb_ecc_dec and its register in front of func_rsp), and amb_ecc_report (records,      |
+   |   capture and the injection arm)                                                        |
    +-----------------------------------------------------------------------------------------+
 
 Clocks and resets
@@ -63,22 +64,22 @@ recovery-timing exception in the constraints.
 Partition
 ---------
 
-========================  =======  =============================================================================================================
+========================  =======  ========================================================================================================================
 Unit                      Sits in  Modules
-========================  =======  =============================================================================================================
+========================  =======  ========================================================================================================================
 Access and registers      hub      amb_tap, amb_tap_bridge, amb_apb_regs, amb_apb_access, amb_apb_command, amb_apb_read, amb_apb_pkg, amb_status
 Scheduler and sequencers  hub      amb_scheduler, amb_sched_groups, amb_sched_start, amb_march_seq, amb_prog_store
 Failure FIFO              hub      amb_fail_fifo
 Repair and fuses          hub      amb_repair_ctrl, amb_fuse_load, amb_fuse_program, amb_fuse_ctrl, amb_crc32
 Online test control       hub      amb_online
 Test engine               collar   amb_collar_engine, amb_addr_gen, amb_data_gen
-Collar datapath           collar   amb_collar, amb_collar_port, amb_addr_scramble, amb_repair_steer, amb_word_cam, amb_ecc_enc, amb_ecc_dec
+Collar datapath           collar   amb_collar, amb_collar_port, amb_collar_ecc, amb_addr_scramble, amb_repair_steer, amb_word_cam, amb_ecc_enc, amb_ecc_dec
 Compare and capture       collar   amb_compare, amb_fail_capture, amb_fail_count
 Redundancy analysis       collar   amb_bira, amb_bira_rowcol, amb_bira_table, amb_bira_alloc, amb_bira_check
 Repair register           collar   amb_repair_reg
 Online test engine        collar   amb_transparent
 Link and wrappers         common   amb_link, amb_skid, amb_sync, amb_rst_sync, amb_ram_1r1w
-========================  =======  =============================================================================================================
+========================  =======  ========================================================================================================================
 
 The configuration package defines one ``amb_cfg_t`` per build, and every unit takes the whole struct
 or its own shape from it. Functional and macro port structs and the link structs are type
@@ -229,11 +230,17 @@ capture, redundancy analysis and the repair steering see stored bits and need no
 and repaired test access bypasses the code, and check-bit cells are tested and repaired like
 data-bit cells.
 
+* ``amb_collar_ecc`` holds the encoder, the injection, the decoder, the decoded read register and
+  the error event. The port instantiates it on ECC shapes only, so a shape without ECC has the same
+  port logic and latency as before ECC was added.
 * ``amb_ecc_enc`` is one XOR tree per lane on the accepted write data. It sits in front of the
   repair steering and runs in parallel with the write address compares, so it adds no cycle. Its
   codeword is what every store of the write receives (the macro, a spare row, the word CAM and the
   save register). An armed injection inverts its positions in the codeword of the write that takes
-  it.
+  it. Each write-mask bit is driven from the byte enable of its own data byte, and each check bit
+  from one of its lane's byte enables in turn. A lane's enables are all equal (an assertion), so the
+  mask is the lane mask, but no single enable drives every mask bit of a wide lane. With one enable
+  for the whole lane, the 137-bit collar of the ECC sweep build missed setup on that fan-out.
 * ``amb_ecc_dec`` is combinational and decodes each lane alone from the table that
   ``rtl/pkg/gen_ecc_pkg.py`` writes. It is the last step of the read path, after the word CAM, the
   spare-row and IO-shift steering and the held-word select. Its data and flags go into one new

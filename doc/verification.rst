@@ -196,6 +196,7 @@ Test                                             What it checks
 ``ecc_online_misread`` (builds 0, 6)             read-recovery misread on the first online read of a word: data unchanged, online record (DR-21)
 ``ecc_bist_checkbit`` (builds 0, 6)              check-bit faults found by March C- in raw and repaired mode, repair of a check-bit IO, no ECC error from test reads
 ``ecc_regs`` (builds 0, 6)                       ECC register resets, strobes and error answers, window words 48 to 54, SHAPE1 ECC field, interrupt bits 6 and 7, access through the TAP
+``ecc_lane_writes`` (builds 0, 6)                every lane mask, none and all included, on macro words of every ECC collar with an injection armed in the top lane, on the word the online test holds, on a CAM word and on the words of a row moved to a spare row: readback, flags, records and stored codewords against the model
 ``cover_commands``                               every command from the TAP taken and rejected, TAP ABORT, APB commands at every offset around a TAP one, W1C during drops
 ``cover_orders``                                 every order up and down, complement row-fast and column-fast, raw and repaired, every collar
 ``cover_analysis``                               scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)

@@ -201,7 +201,7 @@ Figures come from the named make target on an 8-core machine.
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC | 627,293 cells, 89,209 um2. Setup at WC +208.13 ps on `clk` and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +644.8 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +686.6 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 65,754 cells, 9,226 um2, setup +237.75 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
-| ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +631.8 ps at WC on the same path (128 register bits). The collar alone, 66,406 cells and 9,453 um2, fails setup by -62.91 ps on a path that is not the decoder's: the single lane enable of its 137-bit lane drives every write-mask bit of both macro requests, 273 loads on one buffer before placement (see `dv/known_issues.txt`) | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
+| ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +676.6 ps at WC on the same path (128 register bits). The collar alone: 66,996 cells, 9,522 um2, setup +255.94 ps, its worst path from the byte enables to the spare-row macro's write mask. Before each write-mask bit took its own byte enable, one lane enable drove all 274 mask bits of both macro requests and setup failed by -62.91 ps | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
 | Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
 
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and
@@ -262,9 +262,7 @@ weakness of the design, with its reason. No test fails. In short:
   Collars 0 and 2 were stopped three times each, by the out-of-memory killer beside other layouts
   or to keep memory for the ECC collar's, and their last complete layouts are from earlier
   sources.
-- The ECC sweep build's 137-bit collar, synthesized alone, misses setup by 62.91 ps on the
-  lane enable's fan-out to its macro write masks before placement (its decoder path meets timing). On an
-  ECC collar a two-bit misread in the online test's first read is written back, as the
+- On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The two-core CI run takes 102 min 41 s on a loaded machine, past its 60 minutes, and the whole
   64-collar build has not been synthesized.

@@ -96,6 +96,10 @@ is_coverage_build() {
 # appends its wall and CPU seconds to times.txt.
 # The testbench classes are not held to the RTL lint rules, so warnings go to the build log and
 # do not stop the build (-Wno-fatal). Code that runs once at start-up is compiled unoptimised.
+# Each build and unit bench compiles with one make job, since the pool already runs JOBS tasks side
+# by side. With one job Verilator writes the per-cycle code into one C++ file and the start-up code
+# into another: build 1 then took 91 CPU seconds to compile, against 112 with two files of each
+# (--build-jobs 2) and 404 with a file per module and class.
 build_one() {
   local b=$1
   local dir="$out/b$b"
@@ -111,7 +115,7 @@ build_one() {
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
     --top-module tb_top -GBUILD="$b" +incdir+dv/tests +incdir+dv/tb +incdir+dv/model \
     "${sources[@]}" "${extra[@]}" \
-    -MAKEFLAGS OPT_FAST="$opt" -MAKEFLAGS OPT_SLOW=-O0 --build-jobs "$JOBS" -Mdir "$dir/obj" -o tb \
+    -MAKEFLAGS OPT_FAST="$opt" -MAKEFLAGS OPT_SLOW=-O0 --build-jobs 1 -Mdir "$dir/obj" -o tb \
     >"$dir/build.log" 2>&1
   local rc=$?
   [ $rc = 0 ] && is_coverage_build "$b" && touch "$dir/coverage"
@@ -134,7 +138,7 @@ run_unit() {
       ;;
   esac
   [ -n "$setting" ] && export "${setting%%=*}=${setting#*=}"
-  BUILD_DIR="$out/unit" JOBS=2 timeout "$UNIT_TIMEOUT" bash "dv/unit/$name/run.sh" \
+  BUILD_DIR="$out/unit" JOBS=1 timeout "$UNIT_TIMEOUT" bash "dv/unit/$name/run.sh" \
     >"$out/unit/$name.log" 2>&1
   local rc=$?
   amb_cpu "$out/unit/$name.times"

@@ -59,12 +59,12 @@ unit_missing=("${amb_units_missing[@]}")
 # runs whole in make test, and only benches with a regress entry run in make regress. Run alone,
 # the scripts take every build and configuration, and so does the mutant runner.
 declare -A unit_ci=(
-  [access]="BUILDS=0 1"
+  [access]="BUILDS=0"
   [repair]="REPAIR_BUILDS=0"
   [sched]="SCHED_BUILDS=0 99"
 )
 declare -A unit_regress=(
-  [access]="BUILDS=4"
+  [access]="BUILDS=1 4"
   [repair]="REPAIR_BUILDS=3 4"
   [sched]="SCHED_BUILDS=98"
 )

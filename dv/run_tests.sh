@@ -234,9 +234,9 @@ run_openocd() {
 # ORDER
 # Every queue runs longest first, so that the pool ends on short tasks rather than on one long
 # one. The CPU seconds of the last run in this build folder give the order where it has them.
-# Otherwise the estimates below do, which come from a two-core make test: a build by its compile,
+# Otherwise the estimates below do, which come from a make test at JOBS=2: a build by its compile,
 # a unit bench by its whole run, a test by the mean of its build, and LONG_TESTS ahead of all.
-LONG_TESTS=${LONG_TESTS-count_march march_faults_tap fifo_drain_mixed}
+LONG_TESTS=${LONG_TESTS-count_march march_faults_tap tap_reset_kept tap_reset_outstanding fifo_drain_mixed}
 declare -A last_cpu=()
 if [ -f "$out/times.txt" ]; then
   while read -r kind f1 f2 f3 f4 f5; do
@@ -247,12 +247,12 @@ if [ -f "$out/times.txt" ]; then
   done <"$out/times.txt"
 fi
 declare -A estimate=(
-  ["build 0"]=430 ["build 4"]=320 ["build 6"]=310 ["build 3"]=170 ["build 2"]=100 ["build 1"]=90
-  ["build 5"]=85
-  ["unit repair"]=285 ["unit access"]=235 ["unit sched"]=215 ["unit bira_mc"]=200
-  ["unit bira"]=185 ["unit collar"]=170 ["unit online"]=110 ["unit engine"]=100 ["unit fifo"]=100
-  ["unit ram"]=60 ["unit model"]=45
-  ["test 4"]=50 ["test 2"]=22 ["test 0"]=16 ["test 6"]=5 ["test 3"]=2 ["test 1"]=1 ["test 5"]=2
+  ["build 0"]=370 ["build 4"]=290 ["build 3"]=155 ["build 6"]=150 ["build 2"]=115 ["build 1"]=100
+  ["build 5"]=75
+  ["unit collar"]=160 ["unit online"]=145 ["unit ecc_report"]=130 ["unit bira_mc"]=130
+  ["unit bira"]=130 ["unit access"]=120 ["unit repair"]=100 ["unit fifo"]=90 ["unit sched"]=85
+  ["unit engine"]=80 ["unit ram"]=60 ["unit ecc"]=50 ["unit model"]=45
+  ["test 4"]=40 ["test 2"]=10 ["test 0"]=15 ["test 6"]=2 ["test 3"]=1 ["test 1"]=1 ["test 5"]=1
 )
 cost() {
   local key=$1 kind b name

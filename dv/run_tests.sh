@@ -59,12 +59,12 @@ unit_missing=("${amb_units_missing[@]}")
 # runs whole in make test, and only benches with a regress entry run in make regress. Run alone,
 # the scripts take every build and configuration, and so does the mutant runner.
 declare -A unit_ci=(
-  [access]="BUILDS=0 1"
+  [access]="BUILDS=0"
   [repair]="REPAIR_BUILDS=0"
   [sched]="SCHED_BUILDS=0 99"
 )
 declare -A unit_regress=(
-  [access]="BUILDS=4"
+  [access]="BUILDS=1 4"
   [repair]="REPAIR_BUILDS=3 4"
   [sched]="SCHED_BUILDS=98"
 )
@@ -96,6 +96,10 @@ is_coverage_build() {
 # appends its wall and CPU seconds to times.txt.
 # The testbench classes are not held to the RTL lint rules, so warnings go to the build log and
 # do not stop the build (-Wno-fatal). Code that runs once at start-up is compiled unoptimised.
+# Each build and unit bench compiles with one make job, since the pool already runs JOBS tasks side
+# by side. With one job Verilator writes the per-cycle code into one C++ file and the start-up code
+# into another: build 1 then took 91 CPU seconds to compile, against 112 with two files of each
+# (--build-jobs 2) and 404 with a file per module and class.
 build_one() {
   local b=$1
   local dir="$out/b$b"
@@ -111,7 +115,7 @@ build_one() {
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
     --top-module tb_top -GBUILD="$b" +incdir+dv/tests +incdir+dv/tb +incdir+dv/model \
     "${sources[@]}" "${extra[@]}" \
-    -MAKEFLAGS OPT_FAST="$opt" -MAKEFLAGS OPT_SLOW=-O0 --build-jobs "$JOBS" -Mdir "$dir/obj" -o tb \
+    -MAKEFLAGS OPT_FAST="$opt" -MAKEFLAGS OPT_SLOW=-O0 --build-jobs 1 -Mdir "$dir/obj" -o tb \
     >"$dir/build.log" 2>&1
   local rc=$?
   [ $rc = 0 ] && is_coverage_build "$b" && touch "$dir/coverage"
@@ -134,7 +138,7 @@ run_unit() {
       ;;
   esac
   [ -n "$setting" ] && export "${setting%%=*}=${setting#*=}"
-  BUILD_DIR="$out/unit" JOBS=2 timeout "$UNIT_TIMEOUT" bash "dv/unit/$name/run.sh" \
+  BUILD_DIR="$out/unit" JOBS=1 timeout "$UNIT_TIMEOUT" bash "dv/unit/$name/run.sh" \
     >"$out/unit/$name.log" 2>&1
   local rc=$?
   amb_cpu "$out/unit/$name.times"
@@ -230,9 +234,9 @@ run_openocd() {
 # ORDER
 # Every queue runs longest first, so that the pool ends on short tasks rather than on one long
 # one. The CPU seconds of the last run in this build folder give the order where it has them.
-# Otherwise the estimates below do, which come from a two-core make test: a build by its compile,
+# Otherwise the estimates below do, which come from a make test at JOBS=2: a build by its compile,
 # a unit bench by its whole run, a test by the mean of its build, and LONG_TESTS ahead of all.
-LONG_TESTS=${LONG_TESTS-count_march march_faults_tap fifo_drain_mixed}
+LONG_TESTS=${LONG_TESTS-count_march march_faults_tap tap_reset_kept tap_reset_outstanding fifo_drain_mixed}
 declare -A last_cpu=()
 if [ -f "$out/times.txt" ]; then
   while read -r kind f1 f2 f3 f4 f5; do
@@ -243,12 +247,12 @@ if [ -f "$out/times.txt" ]; then
   done <"$out/times.txt"
 fi
 declare -A estimate=(
-  ["build 0"]=430 ["build 4"]=320 ["build 6"]=310 ["build 3"]=170 ["build 2"]=100 ["build 1"]=90
-  ["build 5"]=85
-  ["unit repair"]=285 ["unit access"]=235 ["unit sched"]=215 ["unit bira_mc"]=200
-  ["unit bira"]=185 ["unit collar"]=170 ["unit online"]=110 ["unit engine"]=100 ["unit fifo"]=100
-  ["unit ram"]=60 ["unit model"]=45
-  ["test 4"]=50 ["test 2"]=22 ["test 0"]=16 ["test 6"]=5 ["test 3"]=2 ["test 1"]=1 ["test 5"]=2
+  ["build 0"]=370 ["build 4"]=290 ["build 3"]=155 ["build 6"]=150 ["build 2"]=115 ["build 1"]=100
+  ["build 5"]=75
+  ["unit collar"]=160 ["unit online"]=145 ["unit ecc_report"]=130 ["unit bira_mc"]=130
+  ["unit bira"]=130 ["unit access"]=120 ["unit repair"]=100 ["unit fifo"]=90 ["unit sched"]=85
+  ["unit engine"]=80 ["unit ram"]=60 ["unit ecc"]=50 ["unit model"]=45
+  ["test 4"]=40 ["test 2"]=10 ["test 0"]=15 ["test 6"]=2 ["test 3"]=1 ["test 1"]=1 ["test 5"]=1
 )
 cost() {
   local key=$1 kind b name

@@ -26,16 +26,18 @@ collar_sources=(
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The
 # benches run in seconds, so their C++ compiles unoptimised.
+# From the tree root on relative paths, one compile per file: make mutants then builds the same
+# C++ in its copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 run() {
   local top=$1
   shift
   [[ " $benches " == *" $top "* ]] || return 0
   local dir=$out/$top
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module "$top" \
-    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-    -Mdir "$dir/obj" -o tb -F "$rtl/pkg/pkg.f" "$@" >"$dir/build.log" 2>&1; then
+    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 \
+    -Mdir "$dir/obj" -o tb -F rtl/pkg/pkg.f "${@#"$root"/}") >"$dir/build.log" 2>&1; then
     echo "FAIL $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1
     return

@@ -16,15 +16,17 @@ collar_sources=(
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The
 # benches run in seconds, so their C++ compiles unoptimised.
+# From the tree root on relative paths, one compile per file: make mutants then builds the same
+# C++ in its copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 run() {
   local top=$1 shape=$2 seed=$3
   shift 3
   local dir="$out/${top}_s${shape}"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --top-module "$top" -GSHAPE_SEL="$shape" "$@" \
-    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-    --build-jobs "$jobs" -Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
+  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --top-module "$top" -GSHAPE_SEL="$shape" "${@#"$root"/}" \
+    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 \
+    --build-jobs "$jobs" -Mdir "$dir/obj" -o tb) >"$dir/build.log" 2>&1; then
     echo "FAIL $top shape $shape: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1
     return

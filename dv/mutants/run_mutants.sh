@@ -22,26 +22,19 @@ jobs=${JOBS:-2}
 # A mutant run normally takes under a minute; the limit sits far above that, so only a hang
 # reaches it, and a hang is no kill.
 MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1800}
-MUTANT_OPT=${MUTANT_OPT:--O0}
-mkdir -p "$out/bin"
+mkdir -p "$out"
 
 # MUTANT BUILDS
-# Every Verilator call of a mutant's bench goes through this wrapper. It compiles the C++ at
-# MUTANT_OPT, because each mutant bench is built once and mostly stops early, and it defines
-# AMB_FAIL_FAST, on which the benches stop with $fatal at their first error. Only this runner
-# defines it. It also turns off Verilator's grouping of its .cpp files into a few large ones, so
-# that each file compiles on its own through ccache: the mutants of one bench run one after the
-# other in the same folder (see GROUPS), their generated files differ only where the mutated line
-# acts, and the others are taken from the cache instead of being compiled again.
-verilator_bin=$(command -v verilator) || {
+# A mutant's bench is built exactly as make test builds it: the unit scripts run Verilator from
+# the tree root on relative paths and compile each generated file on its own, so the copy's C++
+# equals make test's wherever the mutated line does not act, and those files come from the
+# compiler cache that make test filled in this build folder. A flag of its own here (a define,
+# another optimisation level or grouping) would change every file and miss the cache.
+command -v verilator >/dev/null 2>&1 || {
   echo "FAIL verilator not found"
   echo "0 passed, 1 failed"
   exit 1
 }
-printf '#!/usr/bin/env bash\nexec %q "$@" +define+AMB_FAIL_FAST --output-groups 0 -MAKEFLAGS OPT_FAST=%s -MAKEFLAGS OPT_SLOW=%s\n' \
-  "$verilator_bin" "$MUTANT_OPT" "$MUTANT_OPT" >"$out/bin/verilator"
-chmod +x "$out/bin/verilator"
-export PATH="$out/bin:$PATH"
 
 # ONE MUTANT
 # Runs in the folder $copy, which the caller names; what is kept of a run that is not a kill is
@@ -86,8 +79,8 @@ run_one() {
     "$copy/$file" >"$copy/$file.mut" && mv "$copy/$file.mut" "$copy/$file"
 
   # A unit bench stops at its first failing configuration (FAIL_FAST), which is enough to kill.
-  # A mutant listed in benches.txt first builds only the benches named there, and the whole test
-  # runs when they do not kill it.
+  # A mutant listed in benches.txt first runs its bench script with the settings given there (one
+  # bench, build or configuration), and the whole test runs when that does not kill it.
   local log="$copy/test.log" rc
   amb_cpu "$copy/cpu.times"
   cpu0=$amb_cpu_seconds
@@ -97,16 +90,26 @@ run_one() {
         echo "NOTEST m$id $unit ($test has no run.sh)"
         return 1
       fi
-      local benches=""
-      [ -f "$benches_list" ] && benches=$(awk -v m="m$id" '$1 == m { $1 = ""; sub(/^ +/, ""); print }' "$benches_list")
+      local -a settings=()
+      [ -f "$benches_list" ] &&
+        read -r -a settings < <(awk -v m="m$id" '$1 == m { $1 = ""; print }' "$benches_list")
+      # A comma stands for a space in a list, for example BUILDS=0,1
+      settings=("${settings[@]//,/ }")
+      local setting
+      for setting in "${settings[@]}"; do
+        if ! [[ "$setting" =~ ^[A-Z_]+= ]]; then
+          echo "NOTEST m$id $unit (benches.txt: '$setting' is no VARIABLE=value)"
+          return 1
+        fi
+      done
       rc=0
-      if [ -n "$benches" ]; then
-        (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 BENCHES="$benches" \
-          timeout -k 30 "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
+      if [ "${#settings[@]}" -gt 0 ]; then
+        (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
+          timeout -k 30 "$MUTANT_TIMEOUT" env "${settings[@]}" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
         rc=$?
-        [ "$rc" -eq 0 ] && echo "NOTE benches $benches did not kill m$id, running all of $test" >>"$log"
+        [ "$rc" -eq 0 ] && echo "NOTE ${settings[*]} did not kill m$id, running all of $test" >>"$log"
       fi
-      if [ -z "$benches" ] || [ "$rc" -eq 0 ]; then
+      if [ "${#settings[@]}" -eq 0 ] || [ "$rc" -eq 0 ]; then
         (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
           timeout -k 30 "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >>"$log" 2>&1
         rc=$?

@@ -107,9 +107,12 @@ run_one() {
         (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
           timeout -k 30 "$MUTANT_TIMEOUT" env "${settings[@]}" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
         rc=$?
-        [ "$rc" -eq 0 ] && echo "NOTE ${settings[*]} did not kill m$id, running all of $test" >>"$log"
+        [ "$rc" -eq 0 ] && [ ! -f "$root/dv/mutants/eqy/m$id.eqy" ] &&
+          echo "NOTE ${settings[*]} did not kill m$id, running all of $test" >>"$log"
       fi
-      if [ "${#settings[@]}" -eq 0 ] || [ "$rc" -eq 0 ]; then
+      # A row with an equivalence proof is decided by the proof, so its test runs only as set
+      if [ "${#settings[@]}" -eq 0 ] ||
+        { [ "$rc" -eq 0 ] && [ ! -f "$root/dv/mutants/eqy/m$id.eqy" ]; }; then
         (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
           timeout -k 30 "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >>"$log" 2>&1
         rc=$?

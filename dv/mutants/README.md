@@ -10,10 +10,22 @@ kill. `verdict.sh` holds these rules and `verdict_test.sh` checks them on record
 runs it first. `MUTANTS="1 3"` picks rows, and `MUTANT_TABLE` names a throwaway table for a planted
 row.
 
-The rows of one test run one after the other in `$BUILD_DIR/mutants/run/<test>`, and Verilator's
-C++ files are compiled one by one (`--output-groups 0`) through ccache, so a mutant compiles again
-only the files that its line changes. `times.txt` there gives each row's test, seconds, exit code
-and CPU seconds.
+A mutant's bench is built exactly as make test builds it. The unit scripts run Verilator from the
+tree root on relative paths and compile each generated file on its own (`--output-groups 0`), so
+the copy's C++ equals make test's except where the mutated line acts, and the runner, after make
+test in the same build folder, takes the other files from make test's ccache. The scripts leave
+OPT_SLOW at its default (no `-O`, which is `-O0`) so that the slow precompiled header has a cache
+entry apart from the fast one: gcc writes a different header on every compile, and files compiled
+against the other header would miss. A line that adds or removes a variable changes the model's
+header, which every file includes, and then the whole bench compiles again. No define is added
+either (`AMB_FAIL_FAST` would change every file), so a simulation runs to its end, and `FAIL_FAST=1`
+stops the bench script at its first failing configuration. The rows of one test run one after the
+other in `$BUILD_DIR/mutants/run/<test>`. `times.txt` there gives each row's test, seconds, exit
+code and CPU seconds.
+
+`benches.txt` gives a row settings of its bench script (`BENCHES`, `BUILDS`, `SEEDS` and the like)
+that pick the bench or configuration that kills it; the whole test runs when they do not. A row
+with a proof in `eqy/` runs only its settings, because the proof decides it.
 
 `draw.sh UNIT` draws a unit's share of lines once with `shuf` from a fixed seed, skipping comments,
 declarations and assertions, and picks each line's fault from a fixed operator list. Its kind column

@@ -8,13 +8,14 @@ builds="${BUILDS:-0 1 4 6}"
 seeds="${SEEDS:-$(seq -s " " 1 32)}"
 status=0
 # At -O1 the C++ compile took most of the bench's time, so it is unoptimised.
-# From the tree root on relative paths, one compile per file: make mutants then builds the same
-# C++ in its copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
+# From the tree root on relative paths, one compile per file, and stopped at the first error
+# (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
+# copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 for build in $builds; do
   dir="$out/build$build"
   mkdir -p "$dir"
   (cd "$root" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --output-groups 0 \
+    --x-assign unique --x-initial unique --output-groups 0 +define+AMB_FAIL_FAST \
     -GBUILD="$build" --top-module tb_access -Mdir "$dir" -o tb_access -MAKEFLAGS OPT_FAST=-O0 \
     rtl/pkg/amb_pkg.sv -F rtl/hub/access.f dv/unit/access/tb_access.sv) > "$dir/build.log" 2>&1 \
     || {

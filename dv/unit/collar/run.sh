@@ -26,8 +26,9 @@ collar_sources=(
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The
 # benches run in seconds, so their C++ compiles unoptimised.
-# From the tree root on relative paths, one compile per file: make mutants then builds the same
-# C++ in its copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
+# From the tree root on relative paths, one compile per file, and stopped at the first error
+# (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
+# copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 run() {
   local top=$1
   shift
@@ -36,7 +37,7 @@ run() {
   mkdir -p "$dir"
   if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module "$top" \
-    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 \
+    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 +define+AMB_FAIL_FAST \
     -Mdir "$dir/obj" -o tb -F rtl/pkg/pkg.f "${@#"$root"/}") >"$dir/build.log" 2>&1; then
     echo "FAIL $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1

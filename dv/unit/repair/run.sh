@@ -19,14 +19,15 @@ sources=(
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The C++
 # compile takes nearly all of the bench's time, so it is unoptimised.
-# From the tree root on relative paths, one compile per file: make mutants then builds the same
-# C++ in its copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
+# From the tree root on relative paths, one compile per file, and stopped at the first error
+# (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
+# copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 for build in $builds; do
   dir=$out/build$build
   mkdir -p "$dir"
   if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module tb_amb_repair \
-    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 \
+    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 +define+AMB_FAIL_FAST \
     -GBUILD="$build" -Mdir "$dir/obj" -o tb "${sources[@]#"$root"/}") >"$dir/build.log" 2>&1; then
     echo "FAIL tb_amb_repair build $build: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
     status=1

@@ -11,10 +11,11 @@ for build in ${SCHED_BUILDS:-0 99 98}; do
   dir="$out/b$build"
   mkdir -p "$dir"
   # The bench runs in seconds, so its C++ compiles unoptimised: that takes a quarter of the -O2 time.
-  # From the tree root on relative paths, one compile per file: make mutants then builds the same
-  # C++ in its copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
+  # From the tree root on relative paths, one compile per file, and stopped at the first error
+  # (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
+  # copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
   if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal --top-module tb_amb_scheduler \
-    -GBUILD="$build" -F dv/unit/sched/sched.f -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 \
+    -GBUILD="$build" -F dv/unit/sched/sched.f -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 +define+AMB_FAIL_FAST \
     --build-jobs 2 -Mdir "$dir/obj" -o tb) \
     >"$dir/build.log" 2>&1; then
     echo "FAIL build $build: $(grep -m1 -E '%Error|error:' "$dir/build.log")"

@@ -17,8 +17,9 @@ test in the same build folder, takes the other files from make test's ccache. Th
 OPT_SLOW at its default (no `-O`, which is `-O0`) so that the slow precompiled header has a cache
 entry apart from the fast one: gcc writes a different header on every compile, and files compiled
 against the other header would miss. A line that adds or removes a variable changes the model's
-header, which every file includes, and then the whole bench compiles again. No define is added
-either (`AMB_FAIL_FAST` would change every file), so a simulation runs to its end, and `FAIL_FAST=1`
+header, which every file includes, and then the whole bench compiles again. The benches that
+stop at their first failed check under `AMB_FAIL_FAST` are built with it in make test too, because a
+define of the runner's own would change every file; a passing run never reaches it. `FAIL_FAST=1`
 stops the bench script at its first failing configuration. The rows of one test run one after the
 other in `$BUILD_DIR/mutants/run/<test>`. `times.txt` there gives each row's test, seconds, exit
 code and CPU seconds.

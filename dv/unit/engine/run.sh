@@ -9,9 +9,9 @@ mkdir -p "$out"
 # From the tree root on relative paths, one compile per file, and stopped at the first error
 # (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
 # copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
-if ! (cd "$root" && verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
-  --top-module amb_engine_tb -Mdir "$out/obj" -o amb_engine_tb --output-groups 0 +define+AMB_FAIL_FAST \
-  -MAKEFLAGS OPT_FAST=-O1 \
+if ! (cd "$root" && verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint \
+  -Wno-style --top-module amb_engine_tb -Mdir "$out/obj" -o amb_engine_tb \
+  --output-groups 0 +define+AMB_FAIL_FAST -MAKEFLAGS OPT_FAST=-O1 \
   -F rtl/pkg/pkg.f rtl/collar/amb_addr_scramble.sv -F rtl/collar/engine.f \
   -F dv/unit/engine/tb.f) >"$out/build.log" 2>&1; then
   echo "FAIL engine unit: $(grep -m1 -E '%Error|error:' "$out/build.log")"

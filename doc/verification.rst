@@ -250,8 +250,9 @@ CI go to ``make regress``, which runs them in its own folder (``BUILD_DIR/regres
 results and coverage data of ``make test`` as they were. Nothing was removed, and every test, every
 build and every unit bench still runs in CI. A run moved only where all of these hold:
 
-* The same test runs in CI on the default build, whose coverage data ``make coverage`` merges, so
-  the coverage figure and the cover bins do not depend on the moved runs.
+* The test runs in CI on another build. Where the moved run is on the default build, ``make
+  coverage`` still reaches its target and every cover bin without it, and the figure it gives is
+  the one stated in the README.
 * Every build still compiles and runs at least one top-level test in CI.
 * No moved run measures a target on its build, and no mutant or formal proof depends on it.
 * The test is not a failing test of ``dv/known_issues.txt``.
@@ -272,14 +273,31 @@ build 4: the same tests but                  the same tests run on the default b
 ``fuse_load_applied``, and                   ``march_keyon_throughput`` (one access per cycle on 64 collars),
 ``online_1r1w_order``                        ``fuse_load_applied`` (the 64-collar load time in the measured results)
                                              and ``online_intrusion`` (the intrusion target on 64 collars)
-``tb_access`` on build 4                     the bench runs on builds 0 and 1 in CI with the same seeds, and the
+``tb_access`` on build 4                     the bench runs on build 0 in CI with the same seeds, and the
                                              64-collar status roll-up runs in CI in the build 4 tests
+``tb_access`` on build 1                     the bench runs on build 0 in CI with the same seeds, and build 1's register
+                                             file runs in CI in its top-level tests (``reg_access``, ``reg_reset``,
+                                             ``cmd_busy``, ``shadow_run``, ``irq``)
+build 0: ``tap_reset_started``               it runs in CI on build 1 with the same seed and checks the TAP bridge and
+                                             the hub's register path, which do not depend on the collar count; build 0's
+                                             coverage without it is 97.0% with every bin (97.1% with it)
 ``tb_amb_repair`` on builds 3 and 4          the bench runs on build 0 in CI, which has the longest chain and the load
                                              time target, and the chain and load of builds 3 and 4 run in CI in
                                              ``fuse_load_applied`` and ``fuse_program_roundtrip`` (build 3)
 ``tb_amb_scheduler`` configuration 98        it is configuration 99 with four link stages instead of one, and the same
                                              cases run in CI on configuration 99 and on the default build
 ===========================================  ===========================================================================
+
+Each testbench build and each unit bench is compiled with one make job, so that Verilator writes
+the per-cycle code of a testbench build into one C++ file and its start-up code into another. Build
+1 then compiles in 91 CPU seconds, against 112 with two files of each kind and 404 with a file per
+module and class, and build 0 with coverage in 369 against 429 (``make test``, measured one build
+at a time on a loaded machine). ``make test`` runs JOBS of these tasks side by side. The unit
+benches are the exception to one file of each kind, because the mutant runner reuses their
+compiles (see Mutants). The C++ optimisation stays as it was per build: at ``-O0`` a run of
+``fifo_drain_mixed`` on build 1 took 100 CPU seconds against 17 at ``-O1``, so ``-O0`` pays only
+on builds 4 and 5, whose runs are few, and ``-O2`` on build 0 passed 670 CPU seconds on one file
+before it was stopped.
 
 ``dv/run_tests.sh`` holds the unit bench entries (``unit_ci`` and ``unit_regress``). A unit bench
 script run alone, and the mutant runner, still takes every build and configuration. Build 3 runs
@@ -491,19 +509,31 @@ limit is TIMEOUT, never a kill. A failed test is KILLED only when a simulation l
 bench's own failure report: an ERROR or FAIL line from a check or from the cycle watchdog, a failed
 assertion or a ``$fatal``. A failed test without one (a crash, a missing tool) is NOVERDICT, and
 it fails the stage like a survivor. ``dv/mutants/verdict_test.sh`` checks these rules on recorded
-logs before every run. Each mutant builds only its row's test, at ``-O0``, with ``AMB_FAIL_FAST``
-defined so that the bench stops at its first failed check. The rows of one test run one after the
-other in one folder, and the generated C++ is compiled file by file through ccache, so a mutant
-compiles again only the files that its line changes. Tests run two at a time with ``JOBS=2``.
-That saves most where the mutated line leaves Verilator's declarations as they were (the access
-mutants took 80 CPU seconds instead of 137, the engine's 756 instead of 928). A line that adds or
-reorders a variable changes the class header that every file includes, so the whole bench compiles
-again, file by file, which costs more than the grouped build (the bira mutants took 565 instead of
-472), and the scheduler bench spends most of its time in simulation. ``make mutants`` with
-``JOBS=2`` and a cold ccache, on an 8-core machine that other jobs kept loaded, gave 30 passed and
-0 failed in 1,487 s and 2,466 CPU seconds (an earlier run of the same rows: 1,579 s and 2,302),
-where the runner before these changes took 2,053 s and 2,554 CPU seconds on the same machine for
-the same 30 rows (27 passed, 3 failed). In the two-core ``.ci/run`` of the release, beside the
+logs before every run. A mutant's bench is built exactly as ``make test`` builds it, so that ``make mutants``, which runs
+after ``make test`` in the same build folder, takes from ``make test``'s ccache every file that the
+mutated line leaves unchanged. The unit bench scripts run Verilator from the tree root on relative
+paths (an absolute path would put the copy's folder into every ``$fatal`` and assertion of the
+generated C++), compile each generated file on its own (``--output-groups 0``), and define
+``AMB_FAIL_FAST`` in ``make test`` too, because a define of the runner's own would change the
+model's header and so every file. A passing bench never reaches it, and a failing bench in ``make
+test`` now stops at its first error. The slow code keeps gcc's default ``-O0`` without an
+``OPT_SLOW`` flag, so that its precompiled header is a cache entry apart from the fast one: gcc
+writes a different header on every compile, and files built against the other one would miss. A
+line that adds or removes a variable still changes the header, and the whole bench then compiles
+again. ``dv/mutants/benches.txt`` gives a row settings of its bench script that pick the bench,
+build or seed that kills it, and a row with an equivalence proof runs only those settings, because
+the proof decides it (m42 runs one seed of build 0, where its proof is). Every other row's cheapest
+kill is the first configuration of its own bench, which the bench script runs first, so the test
+column is as drawn. On an 8-core machine that other jobs kept loaded, two cores each (``taskset``,
+``JOBS=2``), after the unit benches of ``make test`` in the same build folder, ``make mutants``
+gave 40 passed and 0 failed in 1,376 s and 2,096 CPU seconds, with 77% of the compiles from the
+cache, where the runner before this change took 2,309 s and 2,661 CPU seconds. The unit benches
+themselves took 1,378 CPU seconds instead of 1,266, because a bench compiled file by file costs
+about a tenth more. The six equivalence proofs take about 600 of the stage's CPU seconds (m16,
+m23, m28 and m42 about two minutes each), and Verilator's own run, which no cache serves, is most
+of what remains of a row.
+
+In the two-core ``.ci/run`` of the release, beside the
 other lane and with a layout on the other cores, ``make mutants`` gave 30 passed and 0 failed in
 2,098 s and 3,501 CPU seconds.
 

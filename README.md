@@ -126,16 +126,19 @@ run. Tests listed in `dv/known_issues.txt` run and report KNOWN without failing 
 | `make pnr` | outside CI: layout of build 5, unit by unit |
 | `make gates` | outside CI: one top-level test and the reset from X on the build 5 netlist |
 
-`make test` runs builds, unit benches and tests `JOBS` at a time, longest first. Build 0 is
+`make test` runs builds, unit benches and tests `JOBS` at a time, longest first, each compiled with
+one make job. Build 0 is
 compiled with coverage of the RTL only (`dv/coverage/rtl_only.vlt`), and `make coverage REUSE=1`
 merges the data of its runs. Alone, `make coverage` compiles and runs build 0 itself.
 
-`make regress` repeats cases on builds 2 and 4, and runs `tb_access` on build 4, the repair bench
-on builds 3 and 4 and scheduler configuration 98, in `BUILD_DIR/regress`. Every test still runs in
+`make regress` repeats cases on builds 0, 2 and 4, and runs `tb_access` on builds 1 and 4, the
+repair bench on builds 3 and 4 and scheduler configuration 98, in `BUILD_DIR/regress`. Every test still runs in
 CI on at least one build. `doc/verification.rst` (Regression outside CI) gives the reasons.
 
-`make mutants` builds the bench or test that a row names at `-O0` with `AMB_FAIL_FAST`, so the
-bench stops at its first error. A mutant counts as killed only when a simulation log holds the
+`make mutants` builds the bench that a row names exactly as `make test` does (unoptimised, file by
+file, from the tree root on relative paths, with `AMB_FAIL_FAST`, on which a bench stops at its
+first error), so that the files a mutated line leaves unchanged come from `make test`'s compiler
+cache. A mutant counts as killed only when a simulation log holds the
 bench's own failure report, never on a build error or a time-out. A survivor with a proof in
 `dv/mutants/eqy/` is proved equivalent to the unmutated tree by eqy. Up to two may be waived in
 `dv/mutants/waivers.txt`, which is empty.

@@ -203,7 +203,7 @@ Figures come from the named make target on an 8-core machine.
 | Line and branch coverage of the RTL, default build | 97.1% after exclusions (14,617 of 15,061 points, line 5,715 of 5,799, branch 8,902 of 9,262), 274 of 274 cover bins hit, on the data of the CI run of the ECC sources, with the exclusions as they landed. That run's check failed on random counts in the ECC read-flag group (a cover sample that Verilator folds away leaves the group's counters uninitialized), which the landed sources fix by sampling every read; the rerun of `make coverage` on them had not finished at landing | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC | 627,293 cells, 89,209 um2. Setup at WC +208.13 ps on `clk` and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +644.8 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
-| ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +686.6 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 65,754 cells, 9,226 um2, setup +237.75 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
+| ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +731.2 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 66,079 cells, 9,260 um2, setup +178.67 ps (the functional request's combinational path to the macro request, between the 30% input and output budgets) | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +676.6 ps at WC on the same path (128 register bits). The collar alone: 66,996 cells, 9,522 um2, setup +255.94 ps, its worst path from the byte enables to the spare-row macro's write mask. Before each write-mask bit took its own byte enable, one lane enable drove all 274 mask bits of both macro requests and setup failed by -62.91 ps | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
 | Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
 
@@ -250,11 +250,11 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | not laid out to the end on the release sources: two attempts were stopped by the out-of-memory killer beside the hub's detailed routing, one in global routing and one in detailed routing after global routing gave 28,930 cells, 4,516 um2, setup +468 ps and hold +30.4 ps, and a third was stopped in detailed routing to keep memory for the ECC collar's layout and the CI run. Its last complete layout, on earlier sources, passed: 26,970 cells, every net routed, 0 router DRC violations, setup +638.5 ps (WC) and +1,036 ps (BC), hold +49.6 ps (WC) and +19.6 ps (BC) | `make pnr` |
 | Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | not laid out to the end on the release sources: three attempts were stopped, the last two by the out-of-memory killer in detailed routing after global routing gave 17,462 cells, 2,688 um2, setup +789.4 ps and hold +30.1 ps (the third after 9,025 s, in its third detailed routing iteration at 7.2 GB, beside two other layouts and the tests). Its last complete layout, on earlier sources, passed: 16,365 cells, every net routed, 0 router DRC violations, setup +674 ps (WC) and +1,139 ps (BC), hold +37.5 ps (WC) and +23.5 ps (BC) | `make pnr` |
-| Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22) | 17,371 cells and 2,613 um2 after synthesis. 22,086 nets, every one routed, 0 router DRC violations. Setup +876.9 ps (WC) and +1,252.7 ps (BC), hold +62.4 ps (WC) and +27.0 ps (BC). 780 ports, each with a minimum and a maximum delay. 6,209 s on a loaded machine | `make pnr PNR_UNITS=collar3` |
+| Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22) | 17,170 cells and 2,594 um2 after synthesis. 21,842 nets, every one routed, 0 router DRC violations. Setup +815.6 ps (WC) and +1,228.4 ps (BC), hold +62.9 ps (WC) and +27.5 ps (BC). 780 ports, each with a minimum and a maximum delay. 1,928 s, with 7.0 GB at most in detailed routing | `make pnr PNR_UNITS=collar3` |
 | Hub, with the FIFO's fakeregfile_64x64 macros | 48,035 cells and 7,369 um2 after synthesis. 59,928 nets, every one routed, 0 router DRC violations. Setup +286.0 ps (WC) and +616.6 ps (BC), hold +65.3 ps (WC) and +6.9 ps (BC, at a FIFO macro write-data input), no failing endpoint. 1,357 ports, each with a minimum and a maximum delay. 13,011 s on a loaded machine | `make pnr` |
-| Layout netlist, `amb_pnr_top` | 118,576 cells, 18,418 um2 after synthesis | `make gates` |
-| Reset from X, Icarus | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 8 macros known at 410 edges each | `make gates` |
-| `march_faults` on the netlist, Verilator | passed, 49 checks, 6,346 cycles | `make gates` |
+| Layout netlist, `amb_pnr_top` | 134,714 cells, 20,838 um2 after synthesis | `make gates` |
+| Reset from X, Icarus | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 9 macros (the four collars' and the FIFO's four) known at 410 edges each | `make gates` |
+| `march_faults` on the netlist, Verilator | passed, 65 checks, 6,328 cycles | `make gates` |
 
 ## Known issues
 

@@ -202,7 +202,7 @@ Figures come from the named make target on an 8-core machine.
 | Mutants (40 rows: the 30 of release 1.0, and 10 drawn over the new ECC lines, half in control) | Release 1.0's 30: 27 killed, 3 proved equivalent by eqy (m16, m23, m28), 0 waived. The 10 ECC rows, each run alone against its bench: 7 killed, 3 proved equivalent by eqy (m34, m40, m42, loops in functions that only build constant tables), 0 waived. The whole table on the ECC sources was still running in the CI run at landing | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 97.1% after exclusions (14,617 of 15,061 points, line 5,715 of 5,799, branch 8,902 of 9,262), 274 of 274 cover bins hit, on the data of the CI run of the ECC sources, with the exclusions as they landed. That run's check failed on random counts in the ECC read-flag group (a cover sample that Verilator folds away leaves the group's counters uninitialized), which the landed sources fix by sampling every read; the rerun of `make coverage` on them had not finished at landing | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
-| Synthesis and timing, default build with ECC | 627,293 cells, 89,209 um2. Setup at WC +208.13 ps on `clk` and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +644.8 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
+| Synthesis and timing, default build with ECC | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +731.2 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 66,079 cells, 9,260 um2, setup +178.67 ps (the functional request's combinational path to the macro request, between the 30% input and output budgets) | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +676.6 ps at WC on the same path (128 register bits). The collar alone: 66,996 cells, 9,522 um2, setup +255.94 ps, its worst path from the byte enables to the spare-row macro's write mask. Before each write-mask bit took its own byte enable, one lane enable drove all 274 mask bits of both macro requests and setup failed by -62.91 ps | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
 | Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |

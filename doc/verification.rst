@@ -533,9 +533,10 @@ about a tenth more. The six equivalence proofs take about 600 of the stage's CPU
 m23, m28 and m42 about two minutes each), and Verilator's own run, which no cache serves, is most
 of what remains of a row.
 
-In the two-core ``.ci/run`` of the release, beside the
-other lane and with a layout on the other cores, ``make mutants`` gave 30 passed and 0 failed in
-2,098 s and 3,501 CPU seconds.
+In the two-core ``.ci/run`` (``taskset -c 0,1``, ``JOBS=2``, no other process on those cores),
+``make mutants`` gave 40 passed and 0 failed in 942 s and 1,815 CPU seconds, after ``make test`` in
+the same build folder. In the two-core run of the release it had taken 2,098 s and 3,501 CPU
+seconds for 30 rows, beside other jobs on the same cores.
 
 Formal
 ------

@@ -447,7 +447,7 @@ No functional data corrupted       functional driver images during online test  
 Redundancy at least 97%            2,000 clustered and scattered maps per spare configuration, fixed seeds           running
 Power-up repair at most 4,096      cycles from core reset release to ready with a full fuse image                   running
 Coverage 90% lines and branches    Verilator line and branch coverage over the test list, exclusions with reasons   running
-Mutants                            30 one-line mutants drawn by ``dv/mutants/draw.sh``, each against its test        running
+Mutants                            40 one-line mutants drawn by ``dv/mutants/draw.sh``, each against its test        running
 =================================  ===============================================================================  =========
 
 Repair schemes compared

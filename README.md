@@ -254,7 +254,7 @@ passing on the netlist, and every control output known after reset from X):
 |---|---|---|
 | Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | not laid out to the end on the release sources: two attempts were stopped by the out-of-memory killer beside the hub's detailed routing, one in global routing and one in detailed routing after global routing gave 28,930 cells, 4,516 um2, setup +468 ps and hold +30.4 ps, and a third was stopped in detailed routing to keep memory for the ECC collar's layout and the CI run. Its last complete layout, on earlier sources, passed: 26,970 cells, every net routed, 0 router DRC violations, setup +638.5 ps (WC) and +1,036 ps (BC), hold +49.6 ps (WC) and +19.6 ps (BC) | `make pnr` |
 | Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
-| Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | not laid out to the end on the release sources: three attempts were stopped, the last two by the out-of-memory killer in detailed routing after global routing gave 17,462 cells, 2,688 um2, setup +789.4 ps and hold +30.1 ps (the third after 9,025 s, in its third detailed routing iteration at 7.2 GB, beside two other layouts and the tests). Its last complete layout, on earlier sources, passed: 16,365 cells, every net routed, 0 router DRC violations, setup +674 ps (WC) and +1,139 ps (BC), hold +37.5 ps (WC) and +23.5 ps (BC) | `make pnr` |
+| Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | 17,527 cells and 2,696 um2 after synthesis. 21,472 nets, every one routed, 0 router DRC violations. Setup +829.8 ps (WC) and +1,202.0 ps (BC), hold +61.7 ps (WC) and +26.0 ps (BC). 780 ports, each with a minimum and a maximum delay. 1,921 s, with 7.1 GB at most in detailed routing | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22) | 17,170 cells and 2,594 um2 after synthesis. 21,842 nets, every one routed, 0 router DRC violations. Setup +815.6 ps (WC) and +1,228.4 ps (BC), hold +62.9 ps (WC) and +27.5 ps (BC). 780 ports, each with a minimum and a maximum delay. 1,928 s, with 7.0 GB at most in detailed routing | `make pnr PNR_UNITS=collar3` |
 | Hub, with the FIFO's fakeregfile_64x64 macros | 48,035 cells and 7,369 um2 after synthesis. 59,928 nets, every one routed, 0 router DRC violations. Setup +286.0 ps (WC) and +616.6 ps (BC), hold +65.3 ps (WC) and +6.9 ps (BC, at a FIFO macro write-data input), no failing endpoint. 1,357 ports, each with a minimum and a maximum delay. 13,011 s on a loaded machine | `make pnr` |
 | Layout netlist, `amb_pnr_top` | 134,714 cells, 20,838 um2 after synthesis | `make gates` |
@@ -266,9 +266,9 @@ passing on the netlist, and every control output known after reset from X):
 `dv/known_issues.txt` lists every failing test, missed or unmeasured target, check not run and
 weakness of the design, with its reason. No test fails. In short:
 
-- `make pnr` passes on collar 3 from the present sources. The hub did not finish on them (stopped
-  twice in detailed routing, once by the out-of-memory killer and once to keep memory for the
-  two-core CI run), and collars 0, 1 and 2 have layouts that passed on earlier sources only.
+- `make pnr` passes on collars 2 and 3 from the present sources. The hub did not finish on them
+  (stopped twice in detailed routing, once by the out-of-memory killer and once to keep memory for
+  the two-core CI run), and collars 0 and 1 have layouts that passed on earlier sources only.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The whole 64-collar build has not been synthesized.

@@ -252,7 +252,7 @@ passing on the netlist, and every control output known after reset from X):
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | not laid out to the end on the present sources: the run was still in detailed routing when the landing time ran out. On the release sources three attempts ended before detailed routing finished, after global routing gave 28,930 cells, 4,516 um2, setup +468 ps and hold +30.4 ps. Its last complete layout, on earlier sources, passed: 26,970 cells, every net routed, 0 router DRC violations, setup +638.5 ps (WC) and +1,036 ps (BC), hold +49.6 ps (WC) and +19.6 ps (BC) | `make pnr` |
+| Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | 28,719 cells and 4,508 um2 after synthesis. 34,884 nets, every one routed, 0 router DRC violations. Setup +344.1 ps (WC) and +996.3 ps (BC), hold +64.5 ps (WC) and +27.6 ps (BC). 780 ports, each with a minimum and a maximum delay. 3,235 s, with 10.9 GB at most in detailed routing | `make pnr PNR_UNITS=collar0` |
 | Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | 17,527 cells and 2,696 um2 after synthesis. 21,472 nets, every one routed, 0 router DRC violations. Setup +829.8 ps (WC) and +1,202.0 ps (BC), hold +61.7 ps (WC) and +26.0 ps (BC). 780 ports, each with a minimum and a maximum delay. 1,921 s, with 7.1 GB at most in detailed routing | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22) | 17,170 cells and 2,594 um2 after synthesis. 21,842 nets, every one routed, 0 router DRC violations. Setup +815.6 ps (WC) and +1,228.4 ps (BC), hold +62.9 ps (WC) and +27.5 ps (BC). 780 ports, each with a minimum and a maximum delay. 1,928 s, with 7.0 GB at most in detailed routing | `make pnr PNR_UNITS=collar3` |
@@ -266,9 +266,9 @@ passing on the netlist, and every control output known after reset from X):
 `dv/known_issues.txt` lists every failing test, missed or unmeasured target, check not run and
 weakness of the design, with its reason. No test fails. In short:
 
-- `make pnr` passes on collars 2 and 3 from the present sources. The hub did not finish on them
+- `make pnr` passes on collars 0, 2 and 3 from the present sources. The hub did not finish on them
   (stopped twice in detailed routing, once by the out-of-memory killer and once to keep memory for
-  the two-core CI run), and collars 0 and 1 have layouts that passed on earlier sources only.
+  the two-core CI run), and collar 1 has a layout that passed on the release sources only.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The whole 64-collar build has not been synthesized.

@@ -288,6 +288,7 @@
 #define AMB_ONLINE_CTRL_RATE_W         16u
 #define AMB_ONLINE_CTRL_THRESHOLD_POS  16u
 #define AMB_ONLINE_CTRL_THRESHOLD_W    8u
+#define AMB_ONLINE_CTRL_SCRUB          (1u << 24)
 #define AMB_ONLINE_CTRL_RESET          0x00040010u
 
 /* ONLINE_STATUS */
@@ -375,6 +376,9 @@
 #define AMB_COLLAR_ECC_ONLINE_REC  52u
 #define AMB_COLLAR_ECC_ONLINE_ADDR 53u
 #define AMB_COLLAR_ECC_ONLINE_COUNT 54u
+#define AMB_COLLAR_SCRUB_WRITEBACKS 55u
+#define AMB_COLLAR_SCRUB_DEMANDS   56u
+#define AMB_COLLAR_SCRUB_DROPS     57u
 
 /* Collar count words */
 #define AMB_COUNT_STATUS           0u
@@ -434,6 +438,7 @@
 #define AMB_COLLAR_ONLINE_BUSY         (1u << 0)
 #define AMB_COLLAR_ONLINE_ERR          (1u << 1)
 #define AMB_COLLAR_ONLINE_ECC_ERR      (1u << 2)
+#define AMB_COLLAR_ONLINE_SCRUB        (1u << 3)
 #define AMB_COLLAR_ONLINE_PASSES_POS   16u
 #define AMB_COLLAR_ONLINE_PASSES_W     16u
 #define AMB_COLLAR_ONLINE_ERROR_VALID  (1u << 31)

@@ -26,6 +26,7 @@ module amb_apb_command
     output amb_run_cfg_t shadow,
     output logic [15:0] online_rate_shadow,
     output logic [7:0] online_threshold_shadow,
+    output logic online_scrub_shadow,
     output logic [MAX_COLLARS-1:0] online_mask_shadow,
     // Status register writes
     output logic [INT_W-1:0] int_clear,
@@ -60,6 +61,7 @@ module amb_apb_command
     output logic cmd_online_stop,
     output logic [15:0] online_rate,
     output logic [7:0] online_threshold,
+    output logic online_scrub,
     output logic [MAX_COLLARS-1:0] online_mask,
     input logic online_active,
     // ECC
@@ -352,9 +354,15 @@ module amb_apb_command
           CMD_NONE, CMD_ABORT: write_legal = 1'b1;
           // ONLINE_START is rejected while the test is enabled, because a second start would
           // change the controls of collars that are testing.
-          CMD_RUN, CMD_KEYON, CMD_REPAIR_APPLY, CMD_FUSE_PROGRAM, CMD_FUSE_LOAD, CMD_ONLINE_START:
-          begin
+          CMD_RUN, CMD_KEYON, CMD_REPAIR_APPLY, CMD_FUSE_PROGRAM, CMD_FUSE_LOAD: begin
             write_legal = !busy && !fuse_running && !online_running;
+            command_rejected = !write_legal;
+          end
+          // Scrub mode needs ECC on every selected collar. The shadows already hold every
+          // earlier write here, because a write lands before the next access decodes.
+          CMD_ONLINE_START: begin
+            write_legal = !busy && !fuse_running && !online_running &&
+                !(online_scrub_shadow && ((online_mask_shadow & ~EccCollars) != '0));
             command_rejected = !write_legal;
           end
           CMD_FIFO_CLEAR, CMD_ONLINE_STOP: begin
@@ -418,9 +426,11 @@ module amb_apb_command
       table_last <= '0;
       online_rate_shadow <= OnlineRateReset;
       online_threshold_shadow <= OnlineThresholdReset;
+      online_scrub_shadow <= 1'b0;
       online_mask_shadow <= '0;
       online_rate <= OnlineRateReset;
       online_threshold <= OnlineThresholdReset;
+      online_scrub <= 1'b0;
       online_mask <= '0;
       cmd_run <= 1'b0;
       cmd_abort <= 1'b0;
@@ -479,6 +489,7 @@ module amb_apb_command
           REGION_ONLINE_CTRL: begin
             online_rate_shadow <= write_data[15:0];
             online_threshold_shadow <= write_data[23:16];
+            online_scrub_shadow <= write_data[ONLINE_CTRL_SCRUB];
           end
           REGION_ONLINE_MASK_LO: online_mask_shadow[31:0] <= write_data & CollarMask[31:0];
           REGION_ONLINE_MASK_HI: online_mask_shadow[63:32] <= write_data & CollarMask[63:32];
@@ -508,6 +519,7 @@ module amb_apb_command
                 cmd_online_start <= 1'b1;
                 online_rate <= online_rate_shadow;
                 online_threshold <= online_threshold_shadow;
+                online_scrub <= online_scrub_shadow;
                 online_mask <= online_mask_shadow;
               end
               // A stop with the test not running has no effect
@@ -583,7 +595,13 @@ module amb_apb_command
       online_rate_shadow
   ) && online_mask == $past(
       online_mask_shadow
+  ) && online_scrub == $past(
+      online_scrub_shadow
   ));
+
+  a_scrub_only_on_ecc_collars :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_online_start && online_scrub |-> (online_mask & ~EccCollars) == '0);
 
   a_run_latches_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_run |-> run_cfg == $past(shadow));

@@ -25,6 +25,7 @@ module amb_apb_read
     input logic [USER_PROGS-1:0][ELEM_IDX_W-1:0] prog_last,
     input logic [15:0] online_rate_shadow,
     input logic [7:0] online_threshold_shadow,
+    input logic online_scrub_shadow,
     input logic [MAX_COLLARS-1:0] online_mask_shadow,
     // Status register writes
     input logic run_start,
@@ -251,7 +252,10 @@ module amb_apb_read
         current[5:0]  = prog_base[table_index];
         current[12:8] = prog_last[table_index];
       end
-      REGION_ONLINE_CTRL: current[23:0] = {online_threshold_shadow, online_rate_shadow};
+      REGION_ONLINE_CTRL: begin
+        current[23:0] = {online_threshold_shadow, online_rate_shadow};
+        current[ONLINE_CTRL_SCRUB] = online_scrub_shadow;
+      end
       REGION_ONLINE_MASK_LO: current = online_mask_shadow[31:0];
       REGION_ONLINE_MASK_HI: current = online_mask_shadow[63:32];
       REGION_ONLINE_STATUS: begin

@@ -94,6 +94,7 @@ module amb_apb_regs
     output logic cmd_online_stop,
     output logic [15:0] online_rate,
     output logic [7:0] online_threshold,
+    output logic online_scrub,
     output logic [MAX_COLLARS-1:0] online_mask,
     input logic online_active,
     input logic online_error,
@@ -138,6 +139,7 @@ module amb_apb_regs
   amb_run_cfg_t shadow;
   logic [15:0] online_rate_shadow;
   logic [7:0] online_threshold_shadow;
+  logic online_scrub_shadow;
   logic [MAX_COLLARS-1:0] online_mask_shadow;
 
   // Status register writes
@@ -210,6 +212,7 @@ module amb_apb_regs
       .shadow(shadow),
       .online_rate_shadow(online_rate_shadow),
       .online_threshold_shadow(online_threshold_shadow),
+      .online_scrub_shadow(online_scrub_shadow),
       .online_mask_shadow(online_mask_shadow),
       .int_clear(int_clear),
       .int_enable_write(int_enable_write),
@@ -239,6 +242,7 @@ module amb_apb_regs
       .cmd_online_stop(cmd_online_stop),
       .online_rate(online_rate),
       .online_threshold(online_threshold),
+      .online_scrub(online_scrub),
       .online_mask(online_mask),
       .online_active(online_active),
       .ecc_ce_threshold(ecc_ce_threshold),
@@ -267,6 +271,7 @@ module amb_apb_regs
       .prog_last(prog_last),
       .online_rate_shadow(online_rate_shadow),
       .online_threshold_shadow(online_threshold_shadow),
+      .online_scrub_shadow(online_scrub_shadow),
       .online_mask_shadow(online_mask_shadow),
       .run_start(cmd_run || cmd_keyon),
       .int_clear(int_clear),

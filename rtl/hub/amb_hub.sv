@@ -180,6 +180,7 @@ module amb_hub
   logic cmd_online_stop;
   logic [15:0] online_rate;
   logic [7:0] online_threshold;
+  logic online_scrub;
   logic [MAX_COLLARS-1:0] online_mask;
   logic online_active;
   logic online_error;
@@ -277,6 +278,7 @@ module amb_hub
       .cmd_online_stop      (cmd_online_stop),
       .online_rate          (online_rate),
       .online_threshold     (online_threshold),
+      .online_scrub         (online_scrub),
       .online_mask          (online_mask),
       .online_active        (online_active),
       .online_error         (online_error),
@@ -485,6 +487,7 @@ module amb_hub
       .cmd_stop       (cmd_online_stop),
       .rate           (online_rate),
       .steal_threshold(online_threshold),
+      .scrub          (online_scrub),
       .mask           (online_mask),
       .enabled        (online_active),
       .collar_en      (online_collar_en),

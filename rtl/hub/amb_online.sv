@@ -10,6 +10,7 @@ module amb_online
     input  logic                              cmd_stop,
     input  logic            [           15:0] rate,
     input  logic            [            7:0] steal_threshold,
+    input  logic                              scrub,
     input  logic            [MAX_COLLARS-1:0] mask,
     output logic                              enabled,
     output logic            [MAX_COLLARS-1:0] collar_en,
@@ -42,6 +43,7 @@ module amb_online
   logic [MAX_COLLARS-1:0] mask_q;
   logic [15:0] rate_q;
   logic [7:0] threshold_q;
+  logic scrub_q;
   logic [DrainW-1:0] drain_q;
   logic start;
   logic released;
@@ -57,6 +59,7 @@ module amb_online
       mask_q <= '0;
       rate_q <= '0;
       threshold_q <= '0;
+      scrub_q <= 1'b0;
       drain_q <= '0;
     end else begin
       unique case (state_q)
@@ -66,6 +69,7 @@ module amb_online
             mask_q <= mask & BuildMask;
             rate_q <= rate;
             threshold_q <= steal_threshold;
+            scrub_q <= scrub;
           end
         end
         ST_RUN: begin
@@ -91,6 +95,7 @@ module amb_online
     ctl.enable = (state_q == ST_RUN);
     ctl.rate = rate_q;
     ctl.steal_threshold = threshold_q;
+    ctl.scrub = scrub_q;
   end
 
   // ERRORS

@@ -576,7 +576,8 @@ package amb_pkg;
   // Online controls, stable while online_en is set
   typedef struct packed {
     logic enable;
-    logic [15:0] rate;  // idle cycles between word tests
+    logic scrub;  // scrub mode, else transparent test
+    logic [15:0] rate;  // idle cycles between word tests or word scrubs
     logic [7:0] steal_threshold;  // cycles waited for an idle slot before stealing
   } amb_online_ctl_t;
 
@@ -904,6 +905,12 @@ package amb_pkg;
   localparam int unsigned WIN_ECC_ONLINE_REC = 52;
   localparam int unsigned WIN_ECC_ONLINE_ADDR = 53;
   localparam int unsigned WIN_ECC_ONLINE_COUNT = 54;
+  localparam int unsigned WIN_SCRUB_WRITEBACKS = 55;
+  localparam int unsigned WIN_SCRUB_DEMANDS = 56;
+  localparam int unsigned WIN_SCRUB_DROPS = 57;
+
+  // Fields of ONLINE_CTRL
+  localparam int unsigned ONLINE_CTRL_SCRUB = 24;  // mode: 0 transparent test, 1 scrub
 
   // Bits of ERR_STATUS
   localparam int unsigned ERR_APB_CMD_REJECTED = 0;

@@ -14,6 +14,7 @@ module tb_amb_online_ctrl;
   logic cmd_stop;
   logic [15:0] rate;
   logic [7:0] steal_threshold;
+  logic scrub;
   logic [MAX_COLLARS-1:0] mask;
   logic enabled;
   logic [MAX_COLLARS-1:0] collar_en;
@@ -35,6 +36,7 @@ module tb_amb_online_ctrl;
       .cmd_stop       (cmd_stop),
       .rate           (rate),
       .steal_threshold(steal_threshold),
+      .scrub          (scrub),
       .mask           (mask),
       .enabled        (enabled),
       .collar_en      (collar_en),
@@ -102,6 +104,7 @@ module tb_amb_online_ctrl;
     cmd_stop = 1'b0;
     rate = 16'd16;
     steal_threshold = 8'd4;
+    scrub = 1'b0;
     mask = '0;
     collar_busy = '0;
     collar_err = '0;
@@ -120,14 +123,17 @@ module tb_amb_online_ctrl;
     mask = '1;
     rate = 16'd3;
     steal_threshold = 8'd7;
+    scrub = 1'b1;
     pulse_start();
     rate = 16'd99;
     steal_threshold = 8'd1;
+    scrub = 1'b0;
     mask = '0;
     tick(1);
     check(enabled && ctl.enable, "enabled after start");
     check(collar_en == BuildMask, $sformatf("collar enables %h", collar_en));
-    check(ctl.rate == 16'd3 && ctl.steal_threshold == 8'd7, "rate and threshold latched");
+    check(ctl.rate == 16'd3 && ctl.steal_threshold == 8'd7 && ctl.scrub,
+          "rate, threshold and mode latched");
     collar_busy = BuildMask;
 
     // Passes are summed over collars; collars outside the build do not count

@@ -686,7 +686,7 @@ Bit  Name            Set by
 0    DONE            The end of every RUN and key-on test, aborted ones included.
 1    FAIL            The end of every RUN and key-on test that did not pass.
 2    TIMEOUT         Every group timeout.
-3    ONLINE_ERR      The first online test error of each collar.
+3    ONLINE_ERR      The first online test error of each collar, in scrub mode its first uncorrectable scrub read.
 4    FUSE_ERR        A fuse load that ends corrupt, and a failed programming.
 5    OVERFLOW        Every dropped fail record.
 6    ECC_UE          Every uncorrectable functional read of an ECC collar.
@@ -719,7 +719,7 @@ r     Name              Meaning
 24+k  ACTIVE_ROW        k = 0 to 3: active row entry k, as RESULT_ROW.
 28+k  ACTIVE_COL        k = 0 to 3: active column entry k, as RESULT_COL.
 32+k  ACTIVE_WORD       k = 0 to 7: active word entry k, as RESULT_WORD.
-40    ONLINE_STATE      [0] busy, [1] error, [2] online ECC error since ONLINE_START, [31:16] completed passes since ONLINE_START, saturating.
+40    ONLINE_STATE      [0] busy, [1] error, [2] online ECC error since ONLINE_START (in scrub mode an uncorrectable one), [3] scrub mode, [31:16] completed passes since ONLINE_START, saturating.
 41    ONLINE_ERROR      [31] valid, [16:0] address of the first online error (``depth`` for a signature mismatch).
 42    ONLINE_EXP        Expected signature of the last completed pass.
 43    ONLINE_OBS        Observed signature of the last completed pass.
@@ -730,10 +730,14 @@ r     Name              Meaning
 52    ECC_ONLINE_REC    Online snapshot, as ECC_FUNC_REC.
 53    ECC_ONLINE_ADDR   Online snapshot, as ECC_FUNC_ADDR.
 54    ECC_ONLINE_COUNT  Online snapshot, as ECC_FUNC_COUNT.
+55    SCRUB_WRITEBACKS  Write-backs since ONLINE_START (see `In-field scrubbing`_).
+56    SCRUB_DEMANDS     Demand word scrubs since ONLINE_START.
+57    SCRUB_DROPS       Demand addresses dropped since ONLINE_START.
 ====  ================  =============================================================================
 
-Words 48 to 54 are described in `ECC-protected collars`_. They are not cleared when the collar
-starts a program, and a collar without ECC reads 0 in all of them. Other words read 0. A window of a
+Words 48 to 54 are described in `ECC-protected collars`_ and words 55 to 57 in `In-field
+scrubbing`_. They are not cleared when the collar starts a program, and a collar without ECC reads
+0 in all of them. Other words read 0. A window of a
 collar that the build does not have reads 0 without wait states. Writes to the window are answered
 with ``pslverr``.
 
@@ -784,7 +788,7 @@ Code  Command         Effect
 5     REPAIR_APPLY    Apply every repairable analysis result (see `Fuse registers and commands`_).
 6     FUSE_PROGRAM    Program the fuse image from the chain (see `Programming`_).
 7     FUSE_LOAD       Load the fuse image again (see `Power-up load`_).
-8     ONLINE_START    Start the online test (see `Online transparent test`_).
+8     ONLINE_START    Start the online test or scrubbing (see `Online transparent test`_ and `In-field scrubbing`_).
 9     ONLINE_STOP     Stop the online test.
 10+   undefined       Answered with ``pslverr``, sets ERR_ILLEGAL_WRITE.
 ====  ==============  =======================================================================
@@ -1376,6 +1380,20 @@ Online or test write with an injection armed                    Not taken, the i
 Capture or injection while the collar is in a test mode         Taken as at any time. The injection waits for the next functional write.
 Functional write to the held word on an ECC collar              Encoded, then merged into the save register lane by lane. Takes an injection armed for its lane, and the restore stores it.
 Functional read of a held word, lane corrected by first read    Reports the corrected error before the first read's data reaches the save register, none after (see `Online test on an ECC collar`_).
+Functional write to the word being scrubbed                     Written to the macro in its cycle, its lanes taken out of the write-back, so the word ends with the functional data (see `Word scrub`_).
+1R1W functional write in the cycle of the scrub read            As above. The scrub read returns the value before the write.
+Functional write with a write-back pending, last lane           Write-back dropped, the word scrub ends in the write's cycle.
+Functional read of the word being scrubbed                      Reads the macro and is decoded as usual.
+Corrected read returning while its word is being scrubbed       Not queued.
+Corrected read returning after its word's scrub ended           Queued, and the word is scrubbed again.
+Corrected read of an address already queued                     Not queued again, not counted as dropped.
+Corrected read with four addresses queued                       Dropped and counted in SCRUB_DROPS.
+Demand and patrol words both pending                            Alternate, one word each (see `Demand scrub`_).
+Capture command and a scrub ECC event in one cycle              As any online ECC event: goes into the new live record.
+ONLINE_STOP with a write-back pending                           Write-back made (or dropped by a functional write), then the port is released and the queue emptied.
+Core reset during a word scrub                                  No functional write lost, queue and counts cleared (see `Resets and ordering`_).
+Scrub write-back with an injection armed                        Not taken, the injection stays armed.
+ONLINE_START in scrub mode, a collar without ECC selected       Rejected, nothing started.
 ==============================================================  ===========================================================
 
 Redundancy analysis
@@ -1613,7 +1631,7 @@ Online registers and commands
 =======  ===============  ======  ===========  ==========================================================
 Offset   Name             Access  Reset        Fields
 =======  ===============  ======  ===========  ==========================================================
-0xD00    ONLINE_CTRL      RWS     0x0004_0010  [15:0] rate (idle cycles between word tests of a collar), [23:16] steal threshold in cycles
+0xD00    ONLINE_CTRL      RWS     0x0004_0010  [15:0] rate (idle cycles between word tests of a collar), [23:16] steal threshold in cycles, [24] mode (0 transparent test, 1 scrub, see `In-field scrubbing`_)
 0xD04    ONLINE_MASK_LO   RWS     0            collars 0 to 31
 0xD08    ONLINE_MASK_HI   RWS     0            collars 32 to 63
 0xD0C    ONLINE_STATUS    RO      0            [0] active, [1] error, [7:2] first failing collar, [31:16] completed passes, summed over collars, saturating
@@ -1734,3 +1752,162 @@ The memory of an ECC collar must be written, by the key-on test or by software, 
 starts on it. Words that were never written hold arbitrary bits, and their first reads can report
 online ECC errors. A core reset inside a hold window can leave the word inverted in all ``W`` stored
 bits, and every lane of it then reads uncorrectable (see `The code`_).
+
+In-field scrubbing
+------------------
+
+Scrubbing removes correctable errors from the memories of ECC collars while the functional logic
+runs, before a second error in the same lane makes the word uncorrectable. It is the second mode of
+the online engine. It uses the same collar engine, save register, mask, rate, steal threshold and
+port sharing as the transparent test (see `Port sharing`_), and no other path to the macro.
+
+Mode and start
+~~~~~~~~~~~~~~
+
+ONLINE_CTRL bit 24 selects the mode: 0 for the transparent test, 1 for scrubbing. ONLINE_START
+latches it with the rate, the threshold and the mask, and one mode runs at a time. To change mode,
+software issues ONLINE_STOP, waits for STATUS ONLINE_ACTIVE low, writes ONLINE_CTRL and issues
+ONLINE_START again.
+
+Scrubbing runs only on ECC collars. An ONLINE_START in scrub mode whose mask selects a collar of
+the build without ECC is rejected as a command (``pslverr`` on the APB, the error bit on the TAP,
+ERR_APB_CMD_REJECTED or ERR_TAP_CMD_REJECTED) and starts nothing. Mask bits of collars that the
+build does not have are dropped when written, as in the transparent test. Every other rule of
+`Online registers and commands`_ holds in both modes. In particular ONLINE_STOP lets each collar
+finish the word it is scrubbing, its write-back included, and then release the port.
+
+Word scrub
+~~~~~~~~~~
+
+The patrol walks each enabled collar's logical words in binary order, 0 to ``depth - 1``, and
+starts again, through the repair steering. One word scrub goes as follows.
+
+1. The scrub read reaches the macro in cycle ``t``, by the rules of `Port sharing`_.
+2. Its data reaches the save register in cycle ``t + read_lat``, decoded like the first read of a
+   word test: correctable lanes are saved corrected and uncorrectable lanes as read.
+3. The cycle after that is the word's write-back slot. If the word has lanes to write back (below),
+   the collar writes them in that cycle, or as soon after it as port sharing lets it. No functional
+   write is accepted on that port in the cycle of the write-back.
+4. The collar then waits ``rate`` cycles, and the next scrub read is wanted in the cycle after.
+
+Without functional traffic a word scrub therefore takes ``read_lat + 2 + rate`` cycles, whether or
+not it writes back. A word scrub uses the port for one cycle, or two with a write-back.
+
+Scrub mode never diverts a functional write. A functional write to the word being scrubbed is
+written to the macro (or to the spare row or word CAM that serves the word) in the cycle it is
+accepted, and a functional read of it reads the macro and is decoded as usual, with no held-word
+select. The macro therefore always holds the latest functional data, and no functional write is
+ever kept only in flops.
+
+The write-back lanes are the lanes that the scrub read corrected, less every lane written by a
+functional write to the word that was accepted from cycle ``t`` on. The write-back writes those
+lanes' stored bits from the save register, with lane enables for exactly those lanes, and through
+the repair steering like any other write. A lane that decoded clean or uncorrectable is never
+written, so a misread is never made permanent and an uncorrectable lane stays as stored for
+software to read.
+
+A whole-word collar writes every lane. It writes a word back only when the scrub read corrected at
+least one lane, found no uncorrectable lane, and no functional write to the word has been accepted
+from cycle ``t`` on. A word with both a corrected and an uncorrectable lane is left as stored and
+reported.
+
+A word is being scrubbed from cycle ``t`` through the cycle in which its scrub ends. A scrub ends
+in cycle ``t + read_lat`` when there is nothing to write back, in the cycle of its write-back, or
+in the cycle in which a functional write takes its last lane out of a pending write-back. A
+write-back never takes an armed injection.
+
+A pass ends when the scrub of patrol word ``depth - 1`` ends. ``online_pass`` and the pass counts
+advance as in the transparent test. Scrubbing keeps no signatures, so ONLINE_EXP and ONLINE_OBS read
+0 and ONLINE_ERROR stays invalid after a start in scrub mode.
+
+Demand scrub
+~~~~~~~~~~~~
+
+Each ECC collar has a demand queue of four logical word addresses. In the cycle in which a
+functional read's response with the corrected flag is presented on ``func_rsp``, on a collar whose
+online engine is enabled in scrub mode, the read's address is handled as follows.
+
+* It is ignored if it equals an address in the queue at the start of that cycle, or the word being
+  scrubbed in that cycle.
+* Otherwise, if the queue holds four addresses at the start of that cycle, it is dropped and the
+  drop is counted.
+* Otherwise it is added at the tail.
+
+A read whose response has the corrected flag counts here whatever its other lanes returned, so a
+response with both flags is also handled.
+
+The engine chooses the next word in the cycle in which it starts wanting a scrub read. It takes the
+queue's head when the queue holds an address and the previous word scrub since ONLINE_START was a
+patrol word (or there was none), and otherwise the next patrol word. So when demand and patrol words
+are both pending they alternate, one word each. The head stays in the queue until its scrub read
+reaches the macro, and leaves it in that cycle. A demand scrub does not move the patrol on.
+
+Without functional traffic, a pass with a demand word chosen after every patrol word takes twice
+the pass time of `Pass time`_, because both kinds of word scrub take the same cycles. A stuck cell
+that every functional read finds again can therefore at most halve the patrol's pace. Functional
+traffic adds at most one cycle for each cycle in which the collar accepts a functional access on
+the port that the engine is waiting for.
+
+The queue is emptied by ONLINE_START, by ONLINE_STOP once the collar has released the port, and by
+the core reset.
+
+Reporting
+~~~~~~~~~
+
+A scrub read with a corrected or uncorrectable lane is an online ECC error. It goes into the
+collar's online record and online counts by the rules of `Error records and counts`_, as a first
+read of a word test does, and never sets INT_ECC_UE or INT_ECC_CE.
+
+In scrub mode a corrected lane is expected, so it is only counted and recorded. The first scrub read
+with an uncorrectable lane after ONLINE_START sets the collar's error flag (ONLINE_STATE bits 1 and
+2), ONLINE_STATUS error and first failing collar, and INT_ONLINE_ERR. Corrected events before it do
+not use up that interrupt, and later uncorrectable events do not raise it again until the next
+ONLINE_START.
+
+Each ECC collar counts in its window, saturating at 65,535:
+
+==  ==================  ======================================================================
+r   Name                Meaning
+==  ==================  ======================================================================
+55  SCRUB_WRITEBACKS    [15:0] write-backs made since ONLINE_START, patrol and demand.
+56  SCRUB_DEMANDS       [15:0] demand word scrubs ended since ONLINE_START.
+57  SCRUB_DROPS         [15:0] demand addresses dropped at a full queue since ONLINE_START.
+==  ==================  ======================================================================
+
+ONLINE_START clears the three counts together with the other online figures, and they stay
+readable after ONLINE_STOP. ONLINE_STATE bit 3 shows the mode latched by the last ONLINE_START (1
+scrub). A collar without ECC reads 0 in words 55 to 57 and in bit 3.
+
+Pass time
+~~~~~~~~~
+
+A pass takes ``depth x (read_lat + 2 + rate)`` cycles without functional traffic and without
+demand words, counted from the end of one pass to the end of the next. It does not depend on how
+many words are written back. At the highest rate (``rate`` 0) the ECC collars of the default build
+take:
+
+======  =============  =======  ==========
+Collar  Words x bits   Latency  Pass time
+======  =============  =======  ==========
+0       4096 x 72      2        16,384
+1       4096 x 72      2        16,384
+4       2048 x 39      1        6,144
+6       1024 x 72      2        4,096
+7       1024 x 39      1        3,072
+======  =============  =======  ==========
+
+The first pass after ONLINE_START also takes the cycles that the enable needs to reach the collar.
+
+Resets and ordering
+~~~~~~~~~~~~~~~~~~~
+
+A core reset at any point of a word scrub loses no functional write and leaves every stored
+codeword as the functional writes and any write-back made before the reset left it, because scrub
+mode holds nothing functional only in flops. A corrected lane whose write-back had not been made
+keeps its error until a later scrub. The queue, the counts and the engine state are cleared by the
+reset.
+
+On a 1R1W collar the scrub read uses the read port and the write-back the write port, never both in
+one cycle. A functional write accepted in the cycle of the scrub read takes its lanes out of the
+write-back, and the scrub read returns the old value (read first). A functional read accepted in
+the cycle of a write-back returns the value before it.

@@ -249,6 +249,9 @@ module tb_top
     if (test == null) test = amb_tap_reset_test_create(name);
     if (test == null) test = amb_tap_audit_test_create(name);
     if (test == null) test = amb_ecc_test_create(name);
+    if (test == null) test = amb_scrub_test_create(name);
+    if (test == null) test = amb_scrub_race_test_create(name);
+    if (test == null) test = amb_scrub_demand_test_create(name);
 `endif
     return test;
   endfunction

@@ -1,0 +1,6 @@
+// FACTORY
+function automatic amb_test_base amb_scrub_demand_test_create(string name);
+  case (name)
+    default: return null;
+  endcase
+endfunction

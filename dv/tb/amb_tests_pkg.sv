@@ -19,6 +19,7 @@ package amb_tests_pkg;
   `include "tap_reset_tests.svh"
   `include "tap_audit_tests.svh"
   `include "ecc_tests.svh"
+  `include "scrub_base.svh"
   `include "scrub_tests.svh"
   `include "scrub_race_tests.svh"
   `include "scrub_demand_tests.svh"

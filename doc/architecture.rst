@@ -77,7 +77,7 @@ Collar datapath           collar   amb_collar, amb_collar_port, amb_collar_ecc, 
 Compare and capture       collar   amb_compare, amb_fail_capture, amb_fail_count
 Redundancy analysis       collar   amb_bira, amb_bira_rowcol, amb_bira_table, amb_bira_alloc, amb_bira_check
 Repair register           collar   amb_repair_reg
-Online test engine        collar   amb_transparent
+Online test engine        collar   amb_transparent, amb_scrub
 Link and wrappers         common   amb_link, amb_skid, amb_sync, amb_rst_sync, amb_ram_1r1w
 ========================  =======  ========================================================================================================================
 
@@ -211,6 +211,43 @@ register with the macro's latency. On a 1R1W collar the engine takes one port at
 presented after a waiting write to the same word waits for that write, so the order presented is
 kept.
 
+In-field scrubbing
+------------------
+
+Scrubbing is a second mode of the same engine, selected by the mode bit that ONLINE_START latches
+with the other online controls. The hub only latches the bit and rejects a start in scrub mode
+whose mask selects a collar without ECC. Everything else happens in the collar, and a collar without
+ECC has no scrub logic at all.
+
+In scrub mode ``amb_transparent`` runs a shorter word sequence on its own states and port sharing:
+the scrub read, whose data goes through the decoder into the save register as the first read of a
+word test does, then one write-back slot, then the rate gap. The first read of the transparent test
+already had the corrected-codeword path, so scrubbing adds no path to the macro. The engine never
+holds a word in scrub mode, so the held-word merge and select stay off and every functional write
+goes to the macro in its cycle. This is what makes a core reset harmless during a scrub.
+
+``amb_scrub``, instantiated on ECC shapes only, holds what is new:
+
+* The write-back lane mask, one flop per lane. It takes the lanes that the scrub read corrected,
+  less the lanes written by functional writes to the word since the scrub read reached the macro,
+  which it tracks in a second lane mask from that cycle on. Functional writes keep taking lanes out
+  while a write-back waits for the port, and the write-back is dropped when none is left. A
+  whole-word shape takes all lanes or none. The mask reaches the port as the engine's write mask, so
+  the write-back writes only its lanes in the macro, the spare-row macro or the word CAM.
+* The demand queue, four word addresses with valid bits, entry 0 the head. A corrected functional
+  response is compared with every entry and with the word being scrubbed in one cycle, then
+  inserted at the first free entry, ignored or dropped. The queue shifts down by one when the head's
+  scrub read is issued.
+* The word choice, made in the cycle before a scrub read is first wanted: the head after a patrol
+  word, else the next patrol word. One flop remembers which kind went last.
+* The three saturating window counts.
+
+The corrected flag and the address of a functional response come from the decoded read register,
+so the queue compares registered values. The lane flags of the scrub read come from the decoder in
+the return cycle, on the same path as the corrected codeword into the save register. In the collar's
+ECC report module the mode taken at the enable's rise decides whether a corrected online event sets
+the online error flag.
+
 Scheduler
 ---------
 
@@ -281,7 +318,8 @@ Clock                           450 MHz, ASAP7 slow corner                  comp
 Operation rate                  one access per cycle per collar             no stall in production mode, generator queue, next descriptor held
 Element turnaround              at most 6 idle cycles                       generator loaded during the current element, at most 4 measured by ``make test``
 Key-on length                   within 2% of the model                      deterministic first fit that the model repeats
-Functional wait, online test    at most 2 cycles                            two-consecutive-steal limit, joint over both 1R1W ports
+Functional wait, online test    at most 2 cycles                            two-consecutive-steal limit, joint over both 1R1W ports, also in scrub mode
+Scrub pass                      ``depth x (read_lat + 2 + rate)`` cycles    fixed write-back slot per word, demand words at most every other word
 Power-up repair                 at most 4,096 cycles                        701-bit chain moved with valid bits, four fuse reads in flight
 Redundancy                      97% of allocator-repairable maps            stored fault vectors, must-repair during the test, coverage check
 ECC read path                   macro to decoder register in one cycle      decoder in front of one new register, ``make synth`` path check at the slow corner

@@ -1,7 +1,8 @@
 Design review
 =============
 
-The architecture went through two independent reviews. Each worked concrete cases through it, such
+The architecture went through two independent reviews, and each later extension through one more.
+Each worked concrete cases through it, such
 as operations meeting on the same state, full queues, and errors and resets in mid-operation, and
 recomputed its budgets. Each finding below is a failing case shown step by step.
 Every fix of the first review (DR-01 to DR-12) is in the architecture and in the interface
@@ -237,3 +238,75 @@ in the same way. Its five findings are fixed in the architecture and in the inte
        slow corner, for a 64-bit and a 128-bit lane.
      - ``make synth``, the decoder path check (``BUILD=0 SYNTH_UNIT=collar0`` for a 64-bit lane,
        ``BUILD=6 SYNTH_UNIT=collar2`` for the 128-bit lane, each collar synthesized alone)
+
+Review of in-field scrubbing
+----------------------------
+
+Scrubbing changes the online engine, the collar window and the start rules, so it was reviewed in
+the same way before its RTL was written. Its six findings are fixed in the architecture and in the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
+   * - DR-23
+     - A stuck cell in a word that the function reads every few cycles was queued for a demand
+       scrub again after every scrub, and the queue's head always went first, so the patrol never
+       moved on and the pass count froze.
+     - high
+     - Demand and patrol words alternate when both are pending, and every word scrub takes the same
+       slot, so a pass takes at most twice its patrol time without functional traffic.
+     - ``scrub_stuck_loop`` (a stuck cell read in a loop, passes still completed within twice the
+       specified pass time plus the allowance for functional accesses)
+   * - DR-24
+     - A word scrub with nothing to write back was said to close a cycle after its read data
+       arrived. A functional write to the word in that cycle was merged into the save register,
+       kept off the macro, and then never written.
+     - high
+     - Scrub mode never diverts a functional write. Writes go to the macro and take their lanes out
+       of the write-back, and a scrub without write-back ends when its read data reaches the save
+       register.
+     - ``scrub_write_cycles`` (a functional write in each cycle of a word scrub, single-port read
+       latency 1 and 2 and 1R1W) and the scrub proofs of ``make formal`` (no functional write
+       diverted)
+   * - DR-25
+     - With scrubbing left on for a drive, the first corrected lane raised INT_ONLINE_ERR, and an
+       uncorrectable word found an hour later raised nothing, because the interrupt came once per
+       collar per start.
+     - high
+     - In scrub mode corrected lanes are only counted and recorded. The first uncorrectable scrub
+       read of a collar after a start sets the error flag and INT_ONLINE_ERR.
+     - ``scrub_interrupt`` (many corrected scrub events, then an uncorrectable one on the same
+       collar)
+   * - DR-26
+     - On a whole-word two-lane macro, a real single-bit error in lane 0 forced a write-back that
+       also wrote lane 1 as misread (two bits, uncorrectable), so a transient misread became
+       permanent.
+     - high
+     - A whole-word shape writes a word back only when it has a corrected lane, no uncorrectable
+       lane and no functional write since the scrub read. Lane-masked shapes write back only the
+       corrected lanes.
+     - ``scrub_whole_word`` (build 6 collar 3, one corrected and one uncorrectable lane, the word
+       left as stored) and the scrub proofs of ``make formal`` (a clean or uncorrectable lane never
+       written)
+   * - DR-27
+     - A functional write merged into the save register during a scrub was lost when a core reset
+       came before the write-back, and the word read back stale data with no flag.
+     - high
+     - Fixed with DR-24. Scrub mode keeps nothing functional only in flops.
+     - ``scrub_reset`` (a core reset between a functional write to the scrubbed word and its
+       write-back, then an access in the first cycle after the reset)
+   * - DR-28
+     - The plan both filtered a corrected read of the word being scrubbed out of the demand queue
+       and queued it, so the model and the RTL could disagree on the demand count.
+     - low
+     - A corrected read whose response comes while its word is being scrubbed is not queued, and
+       one that comes after the scrub has ended is.
+     - ``scrub_demand_dups`` (corrected reads of the scrubbed word returning during and after its
+       scrub, demand counts exact)

@@ -1780,7 +1780,7 @@ Word scrub
 ~~~~~~~~~~
 
 The patrol walks each enabled collar's logical words in binary order, 0 to ``depth - 1``, and
-starts again, through the repair steering. One word scrub goes as follows.
+starts again, through the repair steering. Every ONLINE_START begins the patrol at word 0. One word scrub goes as follows.
 
 1. The scrub read reaches the macro in cycle ``t``, by the rules of `Port sharing`_.
 2. Its data reaches the save register in cycle ``t + read_lat``, decoded like the first read of a
@@ -1882,8 +1882,9 @@ Pass time
 ~~~~~~~~~
 
 A pass takes ``depth x (read_lat + 2 + rate)`` cycles without functional traffic and without
-demand words, counted from the end of one pass to the end of the next. It does not depend on how
-many words are written back. At the highest rate (``rate`` 0) the ECC collars of the default build
+demand words, counted from one scrub read of patrol word 0 to the next. It does not depend on how
+many words are written back. (The end of a pass moves by one cycle with the last word's
+write-back, so the pass time is counted between its starts.) At the highest rate (``rate`` 0) the ECC collars of the default build
 take:
 
 ======  =============  =======  ==========

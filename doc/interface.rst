@@ -1780,7 +1780,8 @@ Word scrub
 ~~~~~~~~~~
 
 The patrol walks each enabled collar's logical words in binary order, 0 to ``depth - 1``, and
-starts again, through the repair steering. Every ONLINE_START begins the patrol at word 0. One word scrub goes as follows.
+starts again, through the repair steering. Every ONLINE_START begins the patrol at word 0, and the first scrub read is wanted ``rate + 1``
+cycles after the collar sees its enable rise. One word scrub goes as follows.
 
 1. The scrub read reaches the macro in cycle ``t``, by the rules of `Port sharing`_.
 2. Its data reaches the save register in cycle ``t + read_lat``, decoded like the first read of a
@@ -1788,7 +1789,8 @@ starts again, through the repair steering. Every ONLINE_START begins the patrol 
 3. The cycle after that is the word's write-back slot. If the word has lanes to write back (below),
    the collar writes them in that cycle, or as soon after it as port sharing lets it. No functional
    write is accepted on that port in the cycle of the write-back.
-4. The collar then waits ``rate`` cycles, and the next scrub read is wanted in the cycle after.
+4. The collar then waits ``rate`` cycles, counted after the slot, or after the write-back or its
+   drop when that came later, and the next scrub read is wanted in the cycle after.
 
 Without functional traffic a word scrub therefore takes ``read_lat + 2 + rate`` cycles, whether or
 not it writes back. A word scrub uses the port for one cycle, or two with a write-back.
@@ -1836,9 +1838,10 @@ online engine is enabled in scrub mode, the read's address is handled as follows
 A read whose response has the corrected flag counts here whatever its other lanes returned, so a
 response with both flags is also handled.
 
-The engine chooses the next word in the cycle in which it starts wanting a scrub read. It takes the
-queue's head when the queue holds an address and the previous word scrub since ONLINE_START was a
-patrol word (or there was none), and otherwise the next patrol word. So when demand and patrol words
+The engine chooses the next word in the cycle before the one in which it starts wanting a scrub
+read, on the queue as it stands at the end of that cycle (an address added in that cycle counts).
+It takes the queue's head when the queue holds an address and the previous word scrub since
+ONLINE_START was a patrol word (or there was none), and otherwise the next patrol word. So when demand and patrol words
 are both pending they alternate, one word each. The head stays in the queue until its scrub read
 reaches the macro, and leaves it in that cycle. A demand scrub does not move the patrol on.
 

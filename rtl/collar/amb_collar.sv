@@ -63,6 +63,9 @@ module amb_collar
   localparam logic [COLLAR_REG_W-1:0] RegEccOnlineRec = COLLAR_REG_W'(WIN_ECC_ONLINE_REC);
   localparam logic [COLLAR_REG_W-1:0] RegEccOnlineAddr = COLLAR_REG_W'(WIN_ECC_ONLINE_ADDR);
   localparam logic [COLLAR_REG_W-1:0] RegEccOnlineCount = COLLAR_REG_W'(WIN_ECC_ONLINE_COUNT);
+  localparam logic [COLLAR_REG_W-1:0] RegScrubWritebacks = COLLAR_REG_W'(WIN_SCRUB_WRITEBACKS);
+  localparam logic [COLLAR_REG_W-1:0] RegScrubDemands = COLLAR_REG_W'(WIN_SCRUB_DEMANDS);
+  localparam logic [COLLAR_REG_W-1:0] RegScrubDrops = COLLAR_REG_W'(WIN_SCRUB_DROPS);
 
   // SHAPE CHECK
   if (!shape_ecc_ok(SHAPE)) begin : g_ecc_error
@@ -193,6 +196,9 @@ module amb_collar
   logic [MAX_RAW_ADDR_W-1:0] online_err_addr;
   logic [31:0] online_misr_exp;
   logic [31:0] online_misr_obs;
+  logic [15:0] scrub_writes;
+  logic [15:0] scrub_demands;
+  logic [15:0] scrub_drops;
   amb_ecc_inject_t ecc_inject;
   logic ecc_inject_armed;
   logic ecc_inject_taken;
@@ -226,6 +232,9 @@ module amb_collar
       .online_err_addr (online_err_addr),
       .online_misr_exp (online_misr_exp),
       .online_misr_obs (online_misr_obs),
+      .scrub_writes    (scrub_writes),
+      .scrub_demands   (scrub_demands),
+      .scrub_drops     (scrub_drops),
       .inject          (ecc_inject),
       .inject_armed    (ecc_inject_armed),
       .inject_taken    (ecc_inject_taken),
@@ -251,6 +260,7 @@ module amb_collar
   logic ecc_ce;
   logic ecc_valid;
   logic online_ecc_err;
+  logic scrub_mode;
   logic [31:0] ecc_rd_data;
 
   if (shape_has_ecc(SHAPE)) begin : g_ecc
@@ -261,6 +271,7 @@ module amb_collar
         .rst_n         (rst_n),
         .capture       (cmd.ecc_capture),
         .online_enable (cmd.online.enable),
+        .online_scrub  (cmd.online.scrub),
         .arm           (cmd.ecc_inject_arm),
         .arm_inject    (cmd.ecc_inject),
         .ce_threshold  (cmd.ecc_ce_threshold),
@@ -272,6 +283,7 @@ module amb_collar
         .ecc_ce        (ecc_ce),
         .ecc_valid     (ecc_valid),
         .online_ecc_err(online_ecc_err),
+        .scrub_mode    (scrub_mode),
         .rd_addr       (cmd.reg_rd_addr),
         .rd_data       (ecc_rd_data)
     );
@@ -289,6 +301,7 @@ module amb_collar
     assign ecc_ce = 1'b0;
     assign ecc_valid = 1'b0;
     assign online_ecc_err = 1'b0;
+    assign scrub_mode = 1'b0;
     assign ecc_rd_data = '0;
   end
 
@@ -515,6 +528,7 @@ module amb_collar
         reg_rd_data[0] = online_busy;
         reg_rd_data[1] = online_err || online_ecc_err;
         reg_rd_data[2] = online_ecc_err;
+        reg_rd_data[3] = scrub_mode;
         reg_rd_data[31:16] = online_passes;
       end
       RegOnlineError: begin
@@ -526,6 +540,9 @@ module amb_collar
       RegEccState, RegEccFuncRec, RegEccFuncAddr, RegEccFuncCount, RegEccOnlineRec,
           RegEccOnlineAddr, RegEccOnlineCount:
       reg_rd_data = ecc_rd_data;
+      RegScrubWritebacks: reg_rd_data = 32'(scrub_writes);
+      RegScrubDemands: reg_rd_data = 32'(scrub_demands);
+      RegScrubDrops: reg_rd_data = 32'(scrub_drops);
       default: reg_rd_data = entry_word(cmd.reg_rd_addr);
     endcase
   end

@@ -34,6 +34,8 @@ module amb_collar_ecc
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [DataW-1:0] rd_code,
     output logic [DataW-1:0] rd_fixed,  // correctable lanes corrected
+    output logic [Lanes-1:0] rd_lane_ce,  // lanes of the return that were corrected
+    output logic [Lanes-1:0] rd_lane_ue,
     // Decoded functional read, one cycle after the return
     output logic rd_valid,
     output logic [FuncW-1:0] rd_data,
@@ -112,6 +114,10 @@ module amb_collar_ecc
       .lane_ue   (lane_ue),
       .syndrome  (lane_syndrome)
   );
+
+  // The scrub takes the lane flags of its own read in the return cycle.
+  assign rd_lane_ce = lane_ce;
+  assign rd_lane_ue = lane_ue;
 
   // Lowest lane of the reported class
   always_comb begin

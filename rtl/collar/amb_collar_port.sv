@@ -55,6 +55,9 @@ module amb_collar_port
     output logic [MAX_RAW_ADDR_W-1:0] online_err_addr,
     output logic [31:0] online_misr_exp,
     output logic [31:0] online_misr_obs,
+    output logic [15:0] scrub_writes,
+    output logic [15:0] scrub_demands,
+    output logic [15:0] scrub_drops,
     // ECC error injection and decoded read errors, unused without ECC
     /* verilator lint_off UNUSEDSIGNAL */
     input amb_ecc_inject_t inject,  // armed injection: lane and positions
@@ -141,6 +144,12 @@ module amb_collar_port
   logic eng_wr_go;
   logic [AddrW-1:0] eng_addr;
   logic [DataW-1:0] eng_wr_data;
+  logic [Grans-1:0] eng_wr_gran;
+  logic [DataW-1:0] eng_wr_mask;
+  logic [Grans-1:0] first_ce;
+  logic [Grans-1:0] first_ue;
+  logic rsp_corrected;
+  logic [AddrW-1:0] rsp_addr;
 
   logic rd_go;
   logic wr_go;
@@ -246,10 +255,15 @@ module amb_collar_port
       .eng_wr_go    (eng_wr_go),
       .eng_addr     (eng_addr),
       .eng_wr_data  (eng_wr_data),
+      .eng_wr_gran  (eng_wr_gran),
       .first_ret    (rd_ret.first),
       .second_ret   (rd_ret.second),
       .first_data   (first_data),
       .ret_data     (ret_data),
+      .first_ce     (first_ce),
+      .first_ue     (first_ue),
+      .rsp_corrected(rsp_corrected),
+      .rsp_addr     (rsp_addr),
       .busy         (online_busy),
       .err          (online_err),
       .pass         (online_pass),
@@ -257,7 +271,10 @@ module amb_collar_port
       .err_valid    (online_err_valid),
       .err_addr     (online_err_addr),
       .misr_exp     (online_misr_exp),
-      .misr_obs     (online_misr_obs)
+      .misr_obs     (online_misr_obs),
+      .wb_count     (scrub_writes),
+      .demand_count (scrub_demands),
+      .drop_count   (scrub_drops)
   );
 
   // TEST PORT REGISTER
@@ -281,6 +298,11 @@ module amb_collar_port
   // The test select comes from the test register. Online accesses come from the engine's own
   // registers, so the functional request passes one mux level on each side.
   assign sel_test = test_q.valid;
+
+  // Engine write mask: every bit, or the scrub's write-back lanes
+  for (genvar i = 0; i < DataW; i++) begin : g_eng_mask
+    assign eng_wr_mask[i] = eng_wr_gran[i/GranW];
+  end
 
   // Functional write mask: bytes, or lanes on an ECC shape
   for (genvar i = 0; i < IoW; i++) begin : g_be
@@ -324,7 +346,7 @@ module amb_collar_port
       wr_bypass = 1'b0;
       wr_log_addr = MAX_RAW_ADDR_W'(eng_addr);
       wr_data_in = IoW'(eng_wr_data);
-      wr_mask_in = IoW'({DataW{1'b1}});
+      wr_mask_in = IoW'(eng_wr_mask);
     end else begin
       wr_go = func_wr_mem;
       wr_bypass = 1'b0;
@@ -538,12 +560,18 @@ module amb_collar_port
         .rd_ret          (rd_ret),
         .rd_code         (func_data),
         .rd_fixed        (first_data),
+        .rd_lane_ce      (first_ce),
+        .rd_lane_ue      (first_ue),
         .rd_valid        (rd_valid),
         .rd_data         (rd_data),
         .rd_corrected    (rd_corrected),
         .rd_uncorrectable(rd_uncorrectable),
         .ecc_event       (ecc_event)
     );
+
+    // A corrected response, with its read's address from the event register, asks for a scrub.
+    assign rsp_corrected = rd_corrected;
+    assign rsp_addr = ecc_event.addr[AddrW-1:0];
 
     always_comb begin
       func_rsp = '0;
@@ -564,6 +592,10 @@ module amb_collar_port
 
     assign func_wr_bits = func_req.wr_data[DataW-1:0];
     assign first_data = ret_data;
+    assign first_ce = '0;
+    assign first_ue = '0;
+    assign rsp_corrected = 1'b0;
+    assign rsp_addr = '0;
     assign inject_taken = 1'b0;
     assign ecc_event = '0;
 

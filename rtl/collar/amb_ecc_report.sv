@@ -11,6 +11,7 @@ module amb_ecc_report
     // Hub commands
     input logic capture,
     input logic online_enable,
+    input logic online_scrub,  // scrub mode, taken at the enable's rise
     input logic arm,
     input amb_ecc_inject_t arm_inject,
     input logic [ECC_COUNT_W-1:0] ce_threshold,
@@ -25,6 +26,7 @@ module amb_ecc_report
     output logic ecc_ce,
     output logic ecc_valid,
     output logic online_ecc_err,  // online ECC error since the enable rose
+    output logic scrub_mode,  // mode of the last start
     // Window words
     input logic [COLLAR_REG_W-1:0] rd_addr,
     output logic [31:0] rd_data
@@ -78,13 +80,22 @@ module amb_ecc_report
   // own status.
   logic enable_q;
   logic online_start;
+  logic scrub_q;
+  logic scrub_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) enable_q <= 1'b0;
-    else enable_q <= online_enable;
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      scrub_q  <= 1'b0;
+    end else begin
+      enable_q <= online_enable;
+      if (online_start) scrub_q <= online_scrub;
+    end
   end
 
   assign online_start = online_enable && !enable_q;
+  assign scrub_now = online_start ? online_scrub : scrub_q;
+  assign scrub_mode = scrub_q;
 
   // LIVE RECORDS AND COUNTS
   // A capture or start clears the live state first, so an error of that same cycle is the first
@@ -166,11 +177,13 @@ module amb_ecc_report
 
   // EVENTS
   // ECC_CE fires on the increment that reaches the threshold, so a count that passes it by a
-  // threshold change never fires until a capture clears it.
+  // threshold change never fires until a capture clears it. A scrub expects corrected lanes,
+  // so in scrub mode only an uncorrectable online event raises the online error.
   logic ce_reached;
   logic ue_q;
   logic ce_q;
   logic online_err_q;
+  logic online_err_d;
 
   assign ce_reached = func_hit && !ecc_event.ue && (func_count_d.ce != func_count_base.ce) &&
       (ce_threshold != '0) && (func_count_d.ce == ce_threshold);
@@ -183,9 +196,12 @@ module amb_ecc_report
     end else begin
       ue_q <= func_hit && ecc_event.ue;
       ce_q <= ce_reached;
-      online_err_q <= (online_err_q && !online_start) || online_hit;
+      online_err_q <= online_err_d;
     end
   end
+
+  assign online_err_d = (online_err_q && !online_start) ||
+      (online_hit && (ecc_event.ue || !scrub_now));
 
   assign ecc_ue = ue_q;
   assign ecc_ce = ce_q;
@@ -292,6 +308,8 @@ module amb_ecc_report
       assert (online_hit || (online_count_d == online_count_base));
       // The port takes only an armed injection
       assert (!inject_taken || armed_q);
+      // In scrub mode only an uncorrectable online event raises the online error
+      assert (!(scrub_now && online_err_d && !online_err_q && !(online_hit && ecc_event.ue)));
     end
   end
 
@@ -359,6 +377,9 @@ module amb_ecc_report
   assert property (@(posedge clk) disable iff (!rst_n) ce_reached |-> ce_threshold != '0);
   a_taken_armed :
   assert property (@(posedge clk) disable iff (!rst_n) inject_taken |-> armed_q);
+  a_scrub_ce_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !online_err_q && scrub_now && !(online_hit && ecc_event.ue) |=> !online_err_q);
   a_online_err_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) online_err_q && !online_start |=>
                    online_err_q);

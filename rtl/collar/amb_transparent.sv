@@ -1,4 +1,4 @@
-// Online transparent word test of one collar: walk, save register, write merge and signatures.
+// Online engine of one collar: transparent word test or scrub, port sharing and signatures.
 module amb_transparent
   import amb_pkg::*;
 #(
@@ -35,11 +35,17 @@ module amb_transparent
     output logic                                 eng_wr_go,
     output logic            [         AddrW-1:0] eng_addr,
     output logic            [         DataW-1:0] eng_wr_data,
+    output logic            [         Grans-1:0] eng_wr_gran,
     // Read returns, repaired stored bits
     input  logic                                 first_ret,
     input  logic                                 second_ret,
     input  logic            [         DataW-1:0] first_data,     // correctable lanes corrected
     input  logic            [         DataW-1:0] ret_data,
+    input  logic            [         Grans-1:0] first_ce,       // lane flags, ECC
+    input  logic            [         Grans-1:0] first_ue,
+    // Functional read responses, ECC shapes
+    input  logic                                 rsp_corrected,
+    input  logic            [         AddrW-1:0] rsp_addr,
     // Status
     output logic                                 busy,
     output logic                                 err,
@@ -48,12 +54,17 @@ module amb_transparent
     output logic                                 err_valid,
     output logic            [MAX_RAW_ADDR_W-1:0] err_addr,
     output logic            [              31:0] misr_exp,
-    output logic            [              31:0] misr_obs
+    output logic            [              31:0] misr_obs,
+    // Scrub counts
+    output logic            [              15:0] wb_count,
+    output logic            [              15:0] demand_count,
+    output logic            [              15:0] drop_count
 );
 
   localparam int unsigned Depth = int'(SHAPE.words);
   localparam int unsigned Lat = int'(SHAPE.read_lat);
   localparam bit Dual = (SHAPE.port == PORT_1R1W);
+  localparam bit Ecc = shape_has_ecc(SHAPE);
   localparam int unsigned Slices = (DataW + 31) / 32;
   localparam logic [31:0] MisrPoly = 32'h0040_0007;  // x^32 + x^22 + x^2 + x + 1
   localparam logic [AddrW-1:0] LastAddr = AddrW'(Depth - 1);
@@ -62,6 +73,7 @@ module amb_transparent
   localparam int unsigned WindowMax = Lat + 3 * (255 + 4) + 2;
   localparam int unsigned WindowW = clog2u(WindowMax + 1);
 
+  // A word scrub takes ST_READ1 and ST_FETCH, then its write-back slot
   typedef enum logic [2:0] {
     ST_IDLE    = 3'd0,
     ST_GAP     = 3'd1,
@@ -69,7 +81,8 @@ module amb_transparent
     ST_FETCH   = 3'd3,
     ST_INVERT  = 3'd4,
     ST_READ2   = 3'd5,
-    ST_RESTORE = 3'd6
+    ST_RESTORE = 3'd6,
+    ST_SLOT    = 3'd7
   } state_e;
 
   function automatic logic [DataW-1:0] gran_bits(input logic [Grans-1:0] gran);
@@ -152,11 +165,26 @@ module amb_transparent
   logic rise;
   logic walk_start;
 
+  logic scrub;
+  logic choose;
+  logic pick_demand;
+  logic [AddrW-1:0] head_addr;
+  logic demand_word;
+  logic [Grans-1:0] wb_lanes;
+  logic wb_pending;
+  logic wb_next;
+  logic wb_done;
+  logic word_end;
+  logic scrub_pass;
+  logic [AddrW-1:0] patrol_q;
+  logic [AddrW-1:0] patrol_next;
+
   // ISSUE
   // A pending access takes an idle slot at once, or the port when the steal flop says so.
   // On an SP port a slot is idle only when neither functional request is presented.
   assign rd_pend = (state_q == ST_READ1) || (state_q == ST_READ2);
-  assign wr_pend = (state_q == ST_INVERT) || (state_q == ST_RESTORE);
+  assign wr_pend = (state_q == ST_INVERT) || (state_q == ST_RESTORE) ||
+      ((state_q == ST_SLOT) && wb_pending);
 
   if (Dual) begin : g_dual_idle
     assign rd_idle = !rd_want;
@@ -175,6 +203,7 @@ module amb_transparent
   assign restore_go = eng_wr_go && (state_q == ST_RESTORE);
   assign eng_addr = addr_q;
   assign eng_wr_data = (state_q == ST_INVERT) ? ~save_q : save_q;
+  assign eng_wr_gran = scrub ? wb_lanes : '1;
   assign pipe_busy = second_wait_q || check_valid_q || end_valid_q;
 
   // WORD TEST SEQUENCE
@@ -193,7 +222,7 @@ module amb_transparent
         else if (!online.enable) state_d = ST_IDLE;
       end
       ST_FETCH: begin
-        if (first_ret) state_d = ST_INVERT;
+        if (first_ret) state_d = scrub ? ST_SLOT : ST_INVERT;
       end
       ST_INVERT: begin
         if (invert_go) state_d = ST_READ2;
@@ -203,6 +232,13 @@ module amb_transparent
       end
       ST_RESTORE: begin
         if (restore_go) begin
+          if (!online.enable) state_d = ST_IDLE;
+          else state_d = (online.rate == '0) ? ST_READ1 : ST_GAP;
+        end
+      end
+      // Idle when there is nothing to write back, else until the write-back or its drop
+      ST_SLOT: begin
+        if (wb_done) begin
           if (!online.enable) state_d = ST_IDLE;
           else state_d = (online.rate == '0) ? ST_READ1 : ST_GAP;
         end
@@ -228,7 +264,8 @@ module amb_transparent
       held_q <= held_d;
       if (state_d == ST_GAP && state_q != ST_GAP) gap_q <= online.rate;
       else if (state_q == ST_GAP) gap_q <= gap_q - 16'd1;
-      if (state_q == ST_IDLE) addr_q <= '0;
+      if (choose) addr_q <= pick_demand ? head_addr : patrol_next;
+      else if (state_q == ST_IDLE) addr_q <= '0;
       else if (restore_go) addr_q <= (addr_q == LastAddr) ? '0 : addr_q + 1'b1;
       if (invert_go) inv_q <= ~save_q;
       if (second_go) begin
@@ -243,7 +280,7 @@ module amb_transparent
   // The hold runs from the cycle of the first read through the cycle of the restore.
   always_comb begin
     held_d = held_q;
-    if (first_go) held_d = 1'b1;
+    if (first_go && !scrub) held_d = 1'b1;
     if (restore_go) held_d = 1'b0;
   end
 
@@ -256,7 +293,7 @@ module amb_transparent
   assign burst_d = steal_q ? ((burst_q == 2'd2) ? 2'd2 : burst_q + 2'd1) : 2'd0;
   assign permit = (burst_d == 2'd1) || ((burst_d == 2'd0) && !waiting);
   assign pend_d = (state_d == ST_READ1) || (state_d == ST_READ2) || (state_d == ST_INVERT) ||
-      (state_d == ST_RESTORE);
+      (state_d == ST_RESTORE) || ((state_d == ST_SLOT) && wb_next);
 
   always_comb begin
     wait_d = wait_q;
@@ -309,9 +346,10 @@ module amb_transparent
   // SAVE REGISTER
   // Functional writes to the held word merge here in the order taken. The first read's data
   // fills only the granules no write has touched since the window opened.
-  assign wr_held_hit = (held_q || first_go) && (wr_addr == addr_q);
+  // Scrub mode holds no word, so every functional write goes to the macro.
+  assign wr_held_hit = !scrub && (held_q || first_go) && (wr_addr == addr_q);
   assign wr_merge = wr_accept && wr_held_hit;
-  assign rd_held_hit = held_q && (rd_addr == addr_q);
+  assign rd_held_hit = !scrub && held_q && (rd_addr == addr_q);
   assign rd_snap_mask = full_q ? '1 : mask_q;
   assign rd_snap_data = save_q;
 
@@ -395,6 +433,73 @@ module amb_transparent
     end
   end
 
+  // SCRUB
+  // The next word is chosen in the cycle before its scrub read is first wanted. Demand words
+  // leave the patrol where it is. A pass ends with the scrub of the last patrol word.
+  assign scrub = Ecc && online.scrub;
+  assign choose = scrub && (state_d == ST_READ1) && (state_q != ST_READ1);
+  assign patrol_next = (state_q == ST_IDLE) ? '0 : patrol_q;
+  assign scrub_pass = scrub && word_end && !demand_word && (addr_q == LastAddr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) patrol_q <= '0;
+    else if (state_q == ST_IDLE) patrol_q <= '0;
+    else if (scrub && first_go && !demand_word)
+      patrol_q <= (addr_q == LastAddr) ? '0 : addr_q + 1'b1;
+  end
+
+  if (Ecc) begin : g_scrub
+    amb_scrub #(
+        .SHAPE(SHAPE)
+    ) u_scrub (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start        (rise),
+        .active       (online.enable && scrub),
+        .clear        ((state_q == ST_IDLE) && !online.enable),
+        .choose       (choose),
+        .read_go      (scrub && first_go),
+        .read_ret     (scrub && first_ret),
+        .wb_go        (scrub && eng_wr_go),
+        .word_addr    (addr_q),
+        .ret_ce       (first_ce),
+        .ret_ue       (first_ue),
+        .wr_accept    (wr_accept),
+        .wr_addr      (wr_addr),
+        .wr_lanes     (wr_gran),
+        .rsp_corrected(rsp_corrected),
+        .rsp_addr     (rsp_addr),
+        .pick_demand  (pick_demand),
+        .head_addr    (head_addr),
+        .demand_word  (demand_word),
+        .wb_lanes     (wb_lanes),
+        .wb_pending   (wb_pending),
+        .wb_next      (wb_next),
+        .wb_done      (wb_done),
+        .word_end     (word_end),
+        .writebacks   (wb_count),
+        .demands      (demand_count),
+        .drops        (drop_count)
+    );
+  end else begin : g_no_scrub
+    // Without ECC there is no scrub mode, and the lane flags and responses have no load.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    assign unused = ^{first_ce, first_ue, rsp_corrected, rsp_addr, online.scrub};
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign pick_demand = 1'b0;
+    assign head_addr = '0;
+    assign demand_word = 1'b0;
+    assign wb_lanes = '0;
+    assign wb_pending = 1'b0;
+    assign wb_next = 1'b0;
+    assign wb_done = 1'b1;
+    assign word_end = 1'b0;
+    assign wb_count = '0;
+    assign demand_count = '0;
+    assign drop_count = '0;
+  end
+
   // STATUS
   // Counts, flags and signatures clear when the enable rises and hold after it falls.
   logic err_q;
@@ -423,12 +528,12 @@ module amb_transparent
       misr_exp_q <= '0;
       misr_obs_q <= '0;
     end else begin
-      pass_q <= end_valid_q;
+      pass_q <= end_valid_q || scrub_pass;
       if (end_valid_q) begin
         misr_exp_q <= end_exp_q;
         misr_obs_q <= end_obs_q;
-        if (passes_q != '1) passes_q <= passes_q + 16'd1;
       end
+      if ((end_valid_q || scrub_pass) && (passes_q != '1)) passes_q <= passes_q + 16'd1;
       if ((word_fail || misr_fail) && !err_valid_q) begin
         err_q <= 1'b1;
         err_valid_q <= 1'b1;
@@ -476,6 +581,13 @@ module amb_transparent
       assert (!(eng_wr_go && wr_accept));
       assert (Dual || !((eng_rd_go || eng_wr_go) && (rd_accept || wr_accept)));
       assert (!(eng_rd_go && eng_wr_go));
+      // Scrub mode keeps no functional access off the macro and holds no word
+      assert (!(scrub && (wr_held_hit || rd_held_hit || held_q)));
+      // Scrub mode writes only in its slot, and never inverts
+      assert (!(scrub && eng_wr_go && (state_q != ST_SLOT)));
+      assert (!(scrub && ((state_q == ST_INVERT) || (state_q == ST_READ2) ||
+                          (state_q == ST_RESTORE))));
+      assert (scrub || (state_q != ST_SLOT));
     end
   end
 
@@ -491,6 +603,10 @@ module amb_transparent
   assert property (@(posedge clk) disable iff (!rst_n) held_q && !held_d |-> restore_go);
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_merge && !first_go && !first_ret |-> merge_exact);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub |-> !wr_held_hit && !rd_held_hit);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub && eng_wr_go |-> (state_q == ST_SLOT) && (eng_wr_data == save_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !scrub |-> eng_wr_gran == '1);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -5,6 +5,7 @@ amb_word_cam.sv
 amb_repair_reg.sv
 amb_ecc_enc.sv
 amb_ecc_dec.sv
+amb_scrub.sv
 amb_transparent.sv
 amb_collar_ecc.sv
 amb_collar_port.sv

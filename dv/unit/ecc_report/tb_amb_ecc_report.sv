@@ -40,6 +40,7 @@ module tb_amb_ecc_report;
   // DEVICE UNDER TEST
   logic                               capture;
   logic                               online_enable;
+  logic                               online_scrub;
   logic                               arm;
   amb_ecc_inject_t                    arm_inject;
   logic            [ ECC_COUNT_W-1:0] ce_threshold;
@@ -51,6 +52,7 @@ module tb_amb_ecc_report;
   logic                               ecc_ce;
   logic                               ecc_valid;
   logic                               online_ecc_err;
+  logic                               scrub_mode;
   logic            [COLLAR_REG_W-1:0] rd_addr;
   logic            [            31:0] rd_data;
 
@@ -61,6 +63,7 @@ module tb_amb_ecc_report;
       .rst_n         (rst_n),
       .capture       (capture),
       .online_enable (online_enable),
+      .online_scrub  (online_scrub),
       .arm           (arm),
       .arm_inject    (arm_inject),
       .ce_threshold  (ce_threshold),
@@ -72,6 +75,7 @@ module tb_amb_ecc_report;
       .ecc_ce        (ecc_ce),
       .ecc_valid     (ecc_valid),
       .online_ecc_err(online_ecc_err),
+      .scrub_mode    (scrub_mode),
       .rd_addr       (rd_addr),
       .rd_data       (rd_data)
   );
@@ -96,6 +100,7 @@ module tb_amb_ecc_report;
   count_m cnt_func, cnt_online, snap_cnt_func, snap_cnt_online;
   bit enable_seen;
   bit online_sticky;
+  bit scrub_latched;  // mode taken by the last start
   bit ue_pulse;
   bit ce_pulse;
   bit armed;
@@ -113,6 +118,7 @@ module tb_amb_ecc_report;
     snap_cnt_online = '{default: 0};
     enable_seen = 0;
     online_sticky = 0;
+    scrub_latched = 0;
     ue_pulse = 0;
     ce_pulse = 0;
     armed = 0;
@@ -167,10 +173,12 @@ module tb_amb_ecc_report;
       live_online = '{default: 0};
       cnt_online = '{default: 0};
       online_sticky = 0;
+      scrub_latched = online_scrub;
     end
+    // In scrub mode a corrected online event is only counted and recorded
     if (ecc_event.valid && ecc_event.online) begin
       record_error(live_online, cnt_online, ecc_event);
-      online_sticky = 1;
+      if (ecc_event.ue || !scrub_latched) online_sticky = 1;
     end
     if (ecc_event.valid && !ecc_event.online) begin
       ce_before = cnt_func.ce;
@@ -231,6 +239,7 @@ module tb_amb_ecc_report;
     expect_bit("ecc_ue", ecc_ue, ue_pulse);
     expect_bit("ecc_ce", ecc_ce, ce_pulse);
     expect_bit("online_ecc_err", online_ecc_err, online_sticky);
+    expect_bit("scrub_mode", scrub_mode, scrub_latched);
     expect_bit("inject_armed", inject_armed, armed);
     ue_pulses += int'(ecc_ue === 1'b1);
     ce_pulses += int'(ecc_ce === 1'b1);
@@ -521,6 +530,61 @@ module tb_amb_ecc_report;
     tick();
   endtask
 
+  // Scrub mode: corrected online events count and record but leave the error flag alone, the
+  // first uncorrectable one sets it, and the mode bit follows the last start.
+  task automatic case_scrub();
+    phase = "scrub mode";
+    capture_cycle();
+    online_scrub = 1'b1;
+    online_enable = 1'b1;
+    error_cycle(make_error(1, 0, 'h81, 0, 'h01));
+    expect_bit("corrected event at the scrub start", online_ecc_err, 0);
+    expect_bit("scrub mode after the start", scrub_mode, 1);
+    for (int unsigned i = 0; i < 20; i++) error_cycle(make_error(1, 0, 'h82 + i, 0, 'h02));
+    expect_bit("no flag from corrected scrub events", online_ecc_err, 0);
+    expect_word(WIN_ECC_STATE, {25'd0, 3'(Shape.ecc), 4'b0010}, "corrected scrub events recorded");
+    error_cycle(make_error(1, 1, 'h90, Lanes - 1, 'h1F));
+    expect_bit("flag from the first uncorrectable scrub event", online_ecc_err, 1);
+    error_cycle(make_error(1, 0, 'h91, 0, 'h04));
+    expect_bit("flag kept", online_ecc_err, 1);
+    capture_cycle();
+    expect_word(WIN_ECC_ONLINE_REC, rec_bits(1, 1, Lanes - 1, 'h1F), "scrub record");
+    expect_word(WIN_ECC_ONLINE_COUNT, 'h0001_0016, "scrub counts");
+    // The mode and the flag hold after the stop, and a functional event changes neither
+    online_enable = 1'b0;
+    tick();
+    online_scrub = 1'b0;
+    error_cycle(make_error(0, 1, 'h92, 0, 'h06));
+    expect_bit("mode kept after the stop", scrub_mode, 1);
+    expect_bit("flag kept after the stop", online_ecc_err, 1);
+    // A transparent start: any online event raises the flag again
+    online_enable = 1'b1;
+    tick();
+    expect_bit("transparent mode after the start", scrub_mode, 0);
+    expect_bit("flag cleared at the start", online_ecc_err, 0);
+    error_cycle(make_error(1, 0, 'h93, 0, 'h01));
+    expect_bit("corrected event flags in transparent mode", online_ecc_err, 1);
+    online_enable = 1'b0;
+    tick();
+    // A corrected event in the scrub start's own cycle, then an uncorrectable one
+    online_scrub = 1'b1;
+    online_enable = 1'b1;
+    error_cycle(make_error(1, 0, 'h94, 0, 'h01));
+    expect_bit("flag cleared by a scrub start with a corrected event", online_ecc_err, 0);
+    online_enable = 1'b0;
+    tick();
+    online_enable = 1'b1;
+    error_cycle(make_error(1, 1, 'h95, 0, 'h03));
+    expect_bit("uncorrectable event in the scrub start's cycle", online_ecc_err, 1);
+    online_enable = 1'b0;
+    tick();
+    online_scrub = 1'b0;
+    online_enable = 1'b1;
+    tick();
+    online_enable = 1'b0;
+    capture_cycle();
+  endtask
+
   task automatic case_inject();
     amb_ecc_inject_t first;
     amb_ecc_inject_t second;
@@ -631,7 +695,10 @@ module tb_amb_ecc_report;
         );
       end
       capture = $urandom_range(99) < 4;
-      if ($urandom_range(99) < 2) online_enable = !online_enable;
+      if ($urandom_range(99) < 2) begin
+        online_enable = !online_enable;
+        if (online_enable) online_scrub = $urandom_range(1) == 1;
+      end
       if ($urandom_range(99) < 3) begin
         arm = 1'b1;
         arm_inject = make_inject(
@@ -658,6 +725,7 @@ module tb_amb_ecc_report;
     void'($urandom(SEED));
     rst_n = 1'b0;
     online_enable = 1'b0;
+    online_scrub = 1'b0;
     ce_threshold = '0;
     rd_addr = '0;
     idle_inputs();
@@ -668,6 +736,7 @@ module tb_amb_ecc_report;
     case_capture_meets_error();
     case_threshold();
     case_online_start();
+    case_scrub();
     case_inject();
     case_saturation();
     case_reset();

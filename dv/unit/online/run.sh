@@ -12,7 +12,7 @@ status=0
 port_sources=(
   "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_repair_steer.sv"
   "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_ecc_enc.sv" "$rtl/collar/amb_ecc_dec.sv"
-  "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv"
+  "$rtl/collar/amb_scrub.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv"
   "$rtl/collar/amb_collar_port.sv"
   "$root/dv/unit/collar/amb_ecc_ref_pkg.sv" "$here/amb_online_tb_sram.sv"
   "$here/tb_amb_online_harness.sv" "$here/tb_amb_online.sv"

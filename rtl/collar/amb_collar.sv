@@ -260,7 +260,6 @@ module amb_collar
   logic ecc_ce;
   logic ecc_valid;
   logic online_ecc_err;
-  logic scrub_mode;
   logic [31:0] ecc_rd_data;
 
   if (shape_has_ecc(SHAPE)) begin : g_ecc
@@ -283,7 +282,6 @@ module amb_collar
         .ecc_ce        (ecc_ce),
         .ecc_valid     (ecc_valid),
         .online_ecc_err(online_ecc_err),
-        .scrub_mode    (scrub_mode),
         .rd_addr       (cmd.reg_rd_addr),
         .rd_data       (ecc_rd_data)
     );
@@ -301,7 +299,6 @@ module amb_collar
     assign ecc_ce = 1'b0;
     assign ecc_valid = 1'b0;
     assign online_ecc_err = 1'b0;
-    assign scrub_mode = 1'b0;
     assign ecc_rd_data = '0;
   end
 
@@ -528,7 +525,7 @@ module amb_collar
         reg_rd_data[0] = online_busy;
         reg_rd_data[1] = online_err || online_ecc_err;
         reg_rd_data[2] = online_ecc_err;
-        reg_rd_data[3] = scrub_mode;
+        reg_rd_data[3] = shape_has_ecc(SHAPE) && cmd.online.scrub;
         reg_rd_data[31:16] = online_passes;
       end
       RegOnlineError: begin

@@ -26,7 +26,6 @@ module amb_ecc_report
     output logic ecc_ce,
     output logic ecc_valid,
     output logic online_ecc_err,  // online ECC error since the enable rose
-    output logic scrub_mode,  // mode of the last start
     // Window words
     input logic [COLLAR_REG_W-1:0] rd_addr,
     output logic [31:0] rd_data
@@ -95,7 +94,6 @@ module amb_ecc_report
 
   assign online_start = online_enable && !enable_q;
   assign scrub_now = online_start ? online_scrub : scrub_q;
-  assign scrub_mode = scrub_q;
 
   // LIVE RECORDS AND COUNTS
   // A capture or start clears the live state first, so an error of that same cycle is the first

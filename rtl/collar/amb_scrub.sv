@@ -159,9 +159,16 @@ module amb_scrub
 
   // WORD CHOICE
   // A demand word is taken only after a patrol word, or as the first word, so demand and patrol
-  // words alternate while both are pending.
-  assign pick_demand = valid_d[0] && !demand_q;
-  assign head_addr   = addr_d[0];
+  // words alternate while both are pending. The choice sees the queue as it will stand in the
+  // next cycle. No scrub read goes in a choice cycle, so the head there is found without the pop
+  // and without the read's own compare, which keeps the functional request out of the path.
+  logic head_kept;
+  logic head_new;
+
+  assign head_kept = !(start || clear) && valid_q[0];
+  assign head_new = take && (match == '0) && !((reading_q || wb_pending) && (rsp_addr == word_addr));
+  assign pick_demand = (head_kept || head_new) && !demand_q;
+  assign head_addr = head_kept ? addr_q[0] : rsp_addr;
   assign demand_word = demand_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -227,10 +234,12 @@ module amb_scrub
   always @(posedge clk) begin
     if (rst_n) begin
       // Write-back lanes: corrected by the scrub read and not written since
-      assert ((wb_q & ~ret_ce_q) == '0);
+      assert (Whole || ((wb_q & ~ret_ce_q) == '0));
       assert ((wb_q & written_q) == '0);
-      // Whole word: all lanes, only with no uncorrectable lane and no write since the read
-      assert (!Whole || (wb_q == '0) || ((wb_q == '1) && (ret_ue_q == '0) && (written_q == '0)));
+      // Whole word: all lanes, only with a corrected lane, no uncorrectable lane and no write
+      // since the read
+      assert (!Whole || (wb_q == '0) ||
+              ((wb_q == '1) && (ret_ce_q != '0) && (ret_ue_q == '0) && (written_q == '0)));
       assert (!(Whole && wb_go && ((ret_ue_q != '0) || (written_q != '0))));
       // A write-back only while one is pending, and never with the read in flight
       assert (!(wb_go && !wb_pending));
@@ -241,16 +250,21 @@ module amb_scrub
       assert (!(insert && drop));
       assert (!(pop && !valid_q[0]));
       assert (!(pop && (addr_q[0] != word_addr)));
+      // The choice's own head is the queue's next head
+      assert (!(choose && read_go));
+      assert (!choose || ((head_kept || head_new) == valid_d[0]));
+      assert (!(choose && valid_d[0] && (head_addr != addr_d[0])));
     end
   end
 
   // The reset also disables the assertions, which the linter counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk) disable iff (!rst_n) (wb_q & ~ret_ce_q) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (wb_q & written_q) == '0);
   if (Whole) begin : g_whole_assert
     assert property (@(posedge clk) disable iff (!rst_n)
-        wb_go |-> (ret_ue_q == '0) && (written_q == '0) && (wb_q == '1));
+        wb_go |-> (ret_ce_q != '0) && (ret_ue_q == '0) && (written_q == '0) && (wb_q == '1));
+  end else begin : g_lane_assert
+    assert property (@(posedge clk) disable iff (!rst_n) (wb_q & ~ret_ce_q) == '0);
   end
   assert property (@(posedge clk) disable iff (!rst_n) wb_go |-> wb_pending);
   assert property (@(posedge clk) disable iff (!rst_n) queue_unique(valid_q, addr_q));

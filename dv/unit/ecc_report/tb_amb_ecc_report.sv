@@ -52,7 +52,6 @@ module tb_amb_ecc_report;
   logic                               ecc_ce;
   logic                               ecc_valid;
   logic                               online_ecc_err;
-  logic                               scrub_mode;
   logic            [COLLAR_REG_W-1:0] rd_addr;
   logic            [            31:0] rd_data;
 
@@ -75,7 +74,6 @@ module tb_amb_ecc_report;
       .ecc_ce        (ecc_ce),
       .ecc_valid     (ecc_valid),
       .online_ecc_err(online_ecc_err),
-      .scrub_mode    (scrub_mode),
       .rd_addr       (rd_addr),
       .rd_data       (rd_data)
   );
@@ -239,7 +237,6 @@ module tb_amb_ecc_report;
     expect_bit("ecc_ue", ecc_ue, ue_pulse);
     expect_bit("ecc_ce", ecc_ce, ce_pulse);
     expect_bit("online_ecc_err", online_ecc_err, online_sticky);
-    expect_bit("scrub_mode", scrub_mode, scrub_latched);
     expect_bit("inject_armed", inject_armed, armed);
     ue_pulses += int'(ecc_ue === 1'b1);
     ce_pulses += int'(ecc_ce === 1'b1);
@@ -531,15 +528,14 @@ module tb_amb_ecc_report;
   endtask
 
   // Scrub mode: corrected online events count and record but leave the error flag alone, the
-  // first uncorrectable one sets it, and the mode bit follows the last start.
+  // first uncorrectable one sets it, and a transparent start brings the old rule back.
   task automatic case_scrub();
     phase = "scrub mode";
     capture_cycle();
-    online_scrub = 1'b1;
+    online_scrub  = 1'b1;
     online_enable = 1'b1;
     error_cycle(make_error(1, 0, 'h81, 0, 'h01));
     expect_bit("corrected event at the scrub start", online_ecc_err, 0);
-    expect_bit("scrub mode after the start", scrub_mode, 1);
     for (int unsigned i = 0; i < 20; i++) error_cycle(make_error(1, 0, 'h82 + i, 0, 'h02));
     expect_bit("no flag from corrected scrub events", online_ecc_err, 0);
     expect_word(WIN_ECC_STATE, {25'd0, 3'(Shape.ecc), 4'b0010}, "corrected scrub events recorded");
@@ -555,19 +551,17 @@ module tb_amb_ecc_report;
     tick();
     online_scrub = 1'b0;
     error_cycle(make_error(0, 1, 'h92, 0, 'h06));
-    expect_bit("mode kept after the stop", scrub_mode, 1);
     expect_bit("flag kept after the stop", online_ecc_err, 1);
     // A transparent start: any online event raises the flag again
     online_enable = 1'b1;
     tick();
-    expect_bit("transparent mode after the start", scrub_mode, 0);
     expect_bit("flag cleared at the start", online_ecc_err, 0);
     error_cycle(make_error(1, 0, 'h93, 0, 'h01));
     expect_bit("corrected event flags in transparent mode", online_ecc_err, 1);
     online_enable = 1'b0;
     tick();
     // A corrected event in the scrub start's own cycle, then an uncorrectable one
-    online_scrub = 1'b1;
+    online_scrub  = 1'b1;
     online_enable = 1'b1;
     error_cycle(make_error(1, 0, 'h94, 0, 'h01));
     expect_bit("flag cleared by a scrub start with a corrected event", online_ecc_err, 0);
@@ -578,7 +572,7 @@ module tb_amb_ecc_report;
     expect_bit("uncorrectable event in the scrub start's cycle", online_ecc_err, 1);
     online_enable = 1'b0;
     tick();
-    online_scrub = 1'b0;
+    online_scrub  = 1'b0;
     online_enable = 1'b1;
     tick();
     online_enable = 1'b0;

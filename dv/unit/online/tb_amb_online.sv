@@ -1,8 +1,8 @@
-// Online test unit bench: seven port shapes, three with ECC, random traffic and directed cases.
+// Online test unit bench: eight port shapes, four with ECC, random traffic and directed cases.
 module tb_amb_online;
   import amb_pkg::*;
 
-  localparam int unsigned Harnesses = 7;
+  localparam int unsigned Harnesses = 8;
 
   // Shapes under test
   localparam amb_shape_t ShapeSp1 = make_shape(96, 32, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0);
@@ -20,6 +20,10 @@ module tb_amb_online;
   );
   localparam amb_shape_t ShapeEccWhole = with_ecc(
       with_whole_word(make_shape(64, 72, PORT_SP, 1, 1, 0, 0, 0, BIRA_NONE, 0)), ECC_D64
+  );
+  // Whole word of two lanes, for the scrub's mixed-lane rule
+  localparam amb_shape_t ShapeEccWhole2 = with_ecc(
+      with_whole_word(make_shape(64, 44, PORT_SP, 1, 2, 0, 0, 0, BIRA_NONE, 0)), ECC_D16
   );
 
   logic clk;
@@ -119,6 +123,19 @@ module tb_amb_online;
       .done      (done[6]),
       .errors    (errors[6]),
       .worst_wait(worst[6])
+  );
+
+  tb_amb_online_harness #(
+      .SHAPE (ShapeEccWhole2),
+      .SEED  (28),
+      .REPAIR(1'b0),
+      .CYCLES(12000),
+      .NAME  ("ecc_sp_lat2_64x44_d16_whole")
+  ) u_ecc_whole2 (
+      .clk       (clk),
+      .done      (done[7]),
+      .errors    (errors[7]),
+      .worst_wait(worst[7])
   );
 
   initial begin

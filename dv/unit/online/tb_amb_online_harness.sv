@@ -77,6 +77,9 @@ module tb_amb_online_harness
   logic inject_armed;
   logic inject_taken;
   amb_ecc_event_t ecc_event;
+  logic [15:0] scrub_writes;
+  logic [15:0] scrub_demands;
+  logic [15:0] scrub_drops;
 
   amb_collar_port #(
       .SHAPE(SHAPE)
@@ -116,6 +119,9 @@ module tb_amb_online_harness
       .online_err_addr (online_err_addr),
       .online_misr_exp (online_misr_exp),
       .online_misr_obs (online_misr_obs),
+      .scrub_writes    (scrub_writes),
+      .scrub_demands   (scrub_demands),
+      .scrub_drops     (scrub_drops),
       .inject          (inject),
       .inject_armed    (inject_armed),
       .inject_taken    (inject_taken),
@@ -167,6 +173,15 @@ module tb_amb_online_harness
   assign probe_steal = u_port.u_transparent.steal_q;
   assign probe_addr = 16'(u_port.u_transparent.addr_q);
   assign probe_wr_data = u_port.u_transparent.eng_wr_data;
+
+  // Scrub: the cycles of the write-back and the lanes it writes
+  logic probe_wb;
+  logic probe_wb_pending;
+  logic [Lanes-1:0] probe_wb_lanes;
+
+  assign probe_wb = u_port.u_transparent.eng_wr_go && (u_port.u_transparent.state_q == 3'd7);
+  assign probe_wb_pending = (u_port.u_transparent.state_q == 3'd7) && u_port.u_transparent.wr_pend;
+  assign probe_wb_lanes = Lanes'(u_port.u_transparent.eng_wr_gran);
 
   // RANDOM
   int unsigned rng;
@@ -422,6 +437,198 @@ module tb_amb_online_harness
 `endif
   endtask
 
+  // SCRUB MODEL
+  // From the scrub rules of the specification. The probes give only the cycles in which the
+  // engine's scrub read, its choice of the next word and its write-back happen. Which word is
+  // chosen, which lanes are written back and with what data come from the model.
+  typedef struct {
+    bit busy;  // from the scrub read through the end of the word scrub
+    bit returned;
+    bit demand;
+    longint unsigned read_cycle;
+    int unsigned addr;
+    logic [DataW-1:0] fixed;
+    logic [Lanes-1:0] ce;
+    logic [Lanes-1:0] ue;
+    logic [Lanes-1:0] written;
+    logic [Lanes-1:0] wb;
+  } scrub_word_t;
+
+  bit scrub_on;
+  bit scrub_quiet;  // no traffic: each word scrub takes its fixed time
+  scrub_word_t sw;
+  int unsigned m_queue[$];
+  bit m_last_demand;
+  bit m_pop;
+  int unsigned m_patrol;
+  bit m_expect_valid;
+  bit m_expect_demand;
+  int unsigned m_expect_addr;
+  int m_prev_state;
+  longint unsigned m_last_read;
+  int unsigned m_writebacks;
+  int unsigned m_demands;
+  int unsigned m_drops;
+  int unsigned m_passes;
+  int unsigned passes_at_start;
+  int stuck_addr;  // a stuck data bit that every write of the word leaves as it is
+  int unsigned stuck_bit;
+  logic stuck_value;
+  int unsigned m_inserts;
+  int unsigned m_duplicates;
+  int unsigned m_alternations;
+  longint unsigned pass_cycles[$];
+  // Coverage: functional writes by cycle after the scrub read, late writes, drops, partial lanes
+  int unsigned cover_scrub_wr[6];
+  int unsigned cover_scrub_late;
+  int unsigned cover_scrub_drop;
+  int unsigned cover_scrub_partial;
+  int unsigned cover_scrub_whole_skip;
+  int unsigned cover_scrub_rd;
+
+  function automatic void scrub_model_start();
+    m_queue.delete();
+    m_last_demand = 1'b0;
+    m_pop = 1'b0;
+    m_patrol = 0;
+    m_expect_valid = 1'b0;
+    m_last_read = 0;
+    m_writebacks = 0;
+    m_demands = 0;
+    m_drops = 0;
+    m_passes = 0;
+    passes_at_start = passes_seen;
+    sw.busy = 1'b0;
+  endfunction
+
+  function automatic void lane_flags(logic [DataW-1:0] word, output logic [Lanes-1:0] ce,
+                                     output logic [Lanes-1:0] ue);
+    logic [DataW-1:0] fixed;
+    fixed = fix(word);
+    for (int l = 0; l < int'(Lanes); l++) begin
+      ce[l] = fixed[l*LaneW+:LaneW] != word[l*LaneW+:LaneW];
+      ue[l] = !ce[l] && (code_ref::syndrome(word[l*LaneW+:LaneW]) != '0);
+    end
+  endfunction
+
+  // The engine starts wanting a scrub read: the word it must choose, from the queue as it stands
+  // at the start of this cycle
+  task automatic scrub_cycle_start();
+    if (scrub_on && (probe_state == 2) && (m_prev_state != 2)) begin
+      m_expect_valid  = 1'b1;
+      m_expect_demand = (m_queue.size() != 0) && !m_last_demand;
+      if ((m_queue.size() != 0) && m_last_demand) m_alternations++;
+      m_expect_addr = m_expect_demand ? m_queue[0] : m_patrol;
+      m_last_demand = m_expect_demand;
+    end
+    m_prev_state = probe_state;
+  endtask
+
+  // The scrub read reaches the macro in this cycle, before this cycle's functional write
+  task automatic scrub_read(int unsigned addr);
+    if (!m_expect_valid) error($sformatf("scrub read of %0d with no word chosen", addr));
+    else if (addr != m_expect_addr)
+      error($sformatf(
+            "scrub read of %0d, expected %0d (%s)",
+            addr,
+            m_expect_addr,
+            m_expect_demand ? "demand" : "patrol"
+            ));
+    if (sw.busy) error($sformatf("scrub read of %0d before word %0d ended", addr, sw.addr));
+    if (scrub_quiet && (m_last_read != 0) &&
+        (cycle - m_last_read != longint'(Lat + 2 + online.rate)))
+      error($sformatf(
+            "word scrub took %0d cycles, expected %0d", cycle - m_last_read, Lat + 2 + online.rate
+            ));
+    m_last_read = cycle;
+    sw.busy = 1'b1;
+    sw.returned = 1'b0;
+    sw.demand = m_expect_demand;
+    sw.read_cycle = cycle;
+    sw.addr = addr;
+    sw.fixed = fix(ref_mem[addr]);
+    lane_flags(ref_mem[addr], sw.ce, sw.ue);
+    sw.written = '0;
+    sw.wb = '0;
+    m_pop = sw.demand;
+    if (!sw.demand) m_patrol = (addr + 1) % Words;
+    m_expect_valid = 1'b0;
+  endtask
+
+  // A functional write taken in this cycle, already written to the reference
+  task automatic scrub_write(int unsigned addr, logic [Lanes-1:0] lanes);
+    if (!sw.busy || (addr != sw.addr)) return;
+    cover_scrub_wr[(cycle-sw.read_cycle>5)?5 : int'(cycle-sw.read_cycle)]++;
+    sw.written |= lanes;
+    if (sw.returned) begin
+      if ((sw.wb & lanes) != '0) cover_scrub_late++;
+      sw.wb &= ~lanes;
+    end
+  endtask
+
+  // A functional read response with a corrected lane, in the cycle it is presented
+  task automatic scrub_demand(int unsigned addr);
+    bit queued;
+    if (!(scrub_on && online.enable)) return;
+    queued = 1'b0;
+    foreach (m_queue[k]) if (m_queue[k] == addr) queued = 1'b1;
+    if (queued || (sw.busy && (sw.addr == addr))) m_duplicates++;
+    else if (m_queue.size() >= 4) m_drops++;
+    else begin
+      m_queue.push_back(addr);
+      m_inserts++;
+    end
+  endtask
+
+  // Return, write-back and end of the word scrub, then the head leaves and a release empties
+  task automatic scrub_cycle_end();
+    bit ended;
+    ended = 1'b0;
+    if (probe_wb && !(sw.busy && sw.returned && (sw.wb != '0)))
+      error($sformatf("write-back of %0d with none pending", probe_addr));
+    if (sw.busy) begin
+      if (!sw.returned && (cycle == sw.read_cycle + Lat)) begin
+        sw.returned = 1'b1;
+        if (SHAPE.whole_word) begin
+          sw.wb = ((sw.ce != '0) && (sw.ue == '0) && (sw.written == '0)) ? '1 : '0;
+          if ((sw.ce != '0) && (sw.wb == '0)) cover_scrub_whole_skip++;
+        end else begin
+          sw.wb = sw.ce & ~sw.written;
+          if ((sw.ce & sw.written) != '0) cover_scrub_partial++;
+        end
+        if (sw.wb == '0) ended = 1'b1;
+      end else if (sw.returned && probe_wb) begin
+        if (probe_wb_lanes != sw.wb)
+          error($sformatf(
+                "write-back of %0d with lanes %b, expected %b", sw.addr, probe_wb_lanes, sw.wb));
+        for (int i = 0; i < int'(DataW); i++) begin
+          if (sw.wb[i/LaneW]) begin
+            if (probe_wr_data[i] != sw.fixed[i])
+              error($sformatf("write-back of %0d: bit %0d is not the corrected read", sw.addr, i));
+            ref_mem[sw.addr][i] = sw.fixed[i];
+          end
+        end
+        m_writebacks++;
+        ended = 1'b1;
+      end else if (sw.returned && (sw.wb == '0)) begin
+        cover_scrub_drop++;
+        ended = 1'b1;
+      end
+      if (ended) begin
+        if (sw.demand) m_demands++;
+        else if (sw.addr == Words - 1) m_passes++;
+        sw.busy = 1'b0;
+      end
+    end
+    if (m_pop) begin
+      if ((m_queue.size() == 0) || (m_queue[0] != sw.addr))
+        error($sformatf("demand word %0d read but not at the queue head", sw.addr));
+      else void'(m_queue.pop_front());
+      m_pop = 1'b0;
+    end
+    if (!online.enable && !online_busy) m_queue.delete();
+  endtask
+
   // MONITOR
   always @(posedge clk) begin
     logic rd_go;
@@ -429,7 +636,7 @@ module tb_amb_online_harness
     logic held_now;
     rd_go = func_req.rd_valid && func_rsp.rd_ready;
     wr_go = func_req.wr_valid && func_rsp.wr_ready;
-    held_now = probe_held || probe_first;
+    held_now = probe_held || (probe_first && !scrub_on);
     if (!rst_n) begin
       reads.delete();
       firsts.delete();
@@ -438,6 +645,8 @@ module tb_amb_online_harness
         error("port active in reset");
       if (inject_taken || ecc_event.valid) error("ECC outputs active in reset");
     end else begin
+      if (stuck_addr >= 0) ref_mem[stuck_addr][stuck_bit] = stuck_value;
+      if (Ecc) scrub_cycle_start();
       if (!Dual && (func_rsp.rd_ready != func_rsp.wr_ready)) error("SP readies differ");
       history.push_back($sformatf(
                         "%0d rd %0d/%0d wr %0d/%0d steal %0d hold %0d state %0d usable %0d en %0d",
@@ -491,7 +700,8 @@ module tb_amb_online_harness
         if (result.corrected || result.uncorrectable)
           online_events.push_back('{due: cycle + FuncLat, addr: int'(probe_addr), result: result
                                   });
-        firsts.push_back('{due: cycle + Lat, addr: int'(probe_addr), written: '0});
+        if (scrub_on) scrub_read(int'(probe_addr));
+        else firsts.push_back('{due: cycle + Lat, addr: int'(probe_addr), written: '0});
       end
 
       // A functional write to the held word never reaches a macro in the window
@@ -558,6 +768,7 @@ module tb_amb_online_harness
           end
           ref_mem[wr_req_addr] = merge(ref_mem[wr_req_addr], wr_req_data, wr_req_be, invert);
         end
+        if (Ecc) scrub_write(wr_req_addr, lane_enables(wr_req_be));
         foreach (firsts[k]) begin
           if (firsts[k].addr == wr_req_addr) firsts[k].written |= lane_enables(wr_req_be);
         end
@@ -612,6 +823,8 @@ module tb_amb_online_harness
             error($sformatf("read of %0d: ECC event %0d", expect_read.addr, ecc_event.valid));
           else if (ecc_event.valid) check_event(ecc_event, 1'b0, expect_read.addr, expect_data);
           if (ecc_event.valid) func_events++;
+          if (Ecc && expect_data.corrected) scrub_demand(expect_read.addr);
+          if (scrub_on && sw.busy && (sw.addr == expect_read.addr)) cover_scrub_rd++;
           reads_checked++;
         end
       end
@@ -639,8 +852,12 @@ module tb_amb_online_harness
         void'(reads.pop_front());
       end
 
+      if (Ecc) scrub_cycle_end();
+
       if (online_pass) begin
         passes_seen++;
+        pass_cycles.push_back(cycle);
+        if (pass_cycles.size() > 4) void'(pass_cycles.pop_front());
         if (track_misr) begin
           if (misr_done.size() == 0) begin
             error("pass ended before the model saw the last word");
@@ -769,7 +986,9 @@ module tb_amb_online_harness
 
   task automatic online_set(logic enable, int unsigned rate, int unsigned threshold);
     step(0);
+    if (enable && !online.enable && scrub_on) scrub_model_start();
     online.enable = enable;
+    online.scrub = scrub_on;
     online.rate = 16'(rate);
     online.steal_threshold = 8'(threshold);
     mode = enable ? MODE_ONLINE : MODE_FUNC;
@@ -987,6 +1206,324 @@ module tb_amb_online_harness
     settle();
   endtask
 
+  // SCRUB CASES
+  // A word that neither the word CAM nor a spare row serves, so a flip reaches its cells
+  function automatic int unsigned plain_word(int unsigned addr);
+    int unsigned a;
+    a = addr % Words;
+    while (in_cam(a) || in_spare_row(a)) a = (a + 1) % Words;
+    return a;
+  endfunction
+
+  // One soft error: a bit in a random lane, now and then a second bit in that lane or another
+  task automatic soft_error(int unsigned addr);
+    int unsigned lane;
+    int unsigned roll;
+    lane = rnd() % Lanes;
+    flip_stored(addr, lane * LaneW + rnd() % LaneW);
+    roll = rnd() % 8;
+    if (roll == 0) flip_stored(addr, lane * LaneW + (rnd() % LaneW));
+    else if (roll == 1) flip_stored(addr, ((lane + 1) % Lanes) * LaneW + rnd() % LaneW);
+  endtask
+
+  task automatic scrub_check(string what);
+    if (int'(scrub_writes) != m_writebacks || int'(scrub_demands) != m_demands ||
+        int'(scrub_drops) != m_drops)
+      error($sformatf(
+            "%s: counts %0d/%0d/%0d, expected %0d/%0d/%0d write-backs/demands/drops",
+            what,
+            scrub_writes,
+            scrub_demands,
+            scrub_drops,
+            m_writebacks,
+            m_demands,
+            m_drops
+            ));
+    if (online_err || online_err_valid || online_misr_exp != '0 || online_misr_obs != '0)
+      error($sformatf("%s: signature or compare error state after scrubbing", what));
+    if (sw.busy) error($sformatf("%s: word scrub never ended", what));
+    if (passes_seen - passes_at_start != m_passes)
+      error($sformatf("%s: %0d passes, expected %0d", what, passes_seen - passes_at_start, m_passes
+            ));
+  endtask
+
+  task automatic scrub_stop(string what);
+    online_stop();
+    settle();
+    scrub_check(what);
+  endtask
+
+  // Without traffic: every word scrub and every pass take their fixed time, with or without a
+  // write-back, from the specification's pass time
+  task automatic scrub_quiet_passes(int unsigned rate);
+    int unsigned guard;
+    int unsigned passes_before;
+    for (int n = 0; n < int'(Words) / 6; n++) soft_error(plain_word(rnd()));
+    passes_before = passes_seen;
+    scrub_quiet   = 1'b1;
+    online_set(1'b1, rate, 0);
+    guard = 0;
+    while ((passes_seen < passes_before + 3) && (guard < Words * (Lat + 3 + rate) * 4)) begin
+      step(0);
+      guard++;
+    end
+    if (passes_seen < passes_before + 3) error("scrub passes never completed");
+    else if (pass_cycles[$] - pass_cycles[$-1] != longint'(Words * (Lat + 2 + rate)))
+      error($sformatf(
+            "scrub pass at rate %0d took %0d cycles, expected %0d",
+            rate,
+            pass_cycles[$] - pass_cycles[$-1],
+            Words * (Lat + 2 + rate)
+            ));
+    scrub_quiet = 1'b0;
+    scrub_stop($sformatf("quiet passes at rate %0d", rate));
+    if (m_passes < 3) error("model saw fewer passes than the collar");
+    if (m_writebacks == 0) error("quiet passes wrote nothing back");
+  endtask
+
+  // Accesses to the word about to be scrubbed, at an offset from its scrub read's first wanted
+  // cycle. Kind 0: write of random lanes, 1: write of every lane, 2: read, 3: write and read.
+  task automatic scrub_window_case(int unsigned offset, int unsigned kind);
+    int unsigned addr;
+    sync_first_read();
+    addr = int'(probe_addr);
+    if (!in_cam(addr) && !in_spare_row(addr)) begin
+      flip_stored(addr, rnd() % LaneW);
+      if (Lanes > 1) flip_stored(addr, (Lanes - 1) * LaneW + rnd() % LaneW);
+    end
+    repeat (offset) step(0);
+    case (kind)
+      0: new_write(addr, rnd_data(), pick_be());
+      1: new_write(addr, rnd_data(), '1);
+      2: new_read(addr);
+      default: begin
+        new_write(addr, rnd_data(), pick_be());
+        if (Dual) new_read(addr);
+      end
+    endcase
+    drive();
+    settle();
+  endtask
+
+  // A whole-word shape with several lanes: one corrected and one uncorrectable lane stay as stored
+  task automatic scrub_mixed_lanes();
+    int unsigned addr;
+    int unsigned writebacks;
+    logic [DataW-1:0] stored;
+    online_set(1'b1, 4, 255);
+    sync_first_read();
+    addr = int'(probe_addr);
+    while (in_cam(
+        addr
+    ) || in_spare_row(
+        addr
+    )) begin
+      step(0);
+      sync_first_read();
+      addr = int'(probe_addr);
+    end
+    flip_stored(addr, 1);
+    flip_stored(addr, LaneW + 2);
+    flip_stored(addr, LaneW + 5);
+    stored = ref_mem[addr];
+    writebacks = m_writebacks;
+    repeat (Lat + 8) step(0);
+    if (m_writebacks != writebacks) error("mixed-lane word written back");
+    if (backdoor(addr) != stored) error("mixed-lane word not left as stored");
+    scrub_stop("mixed lanes");
+  endtask
+
+  // Corrected functional reads fill the demand queue: a duplicate, the word being scrubbed and
+  // drops at a full queue, then alternation with the patrol
+  task automatic scrub_demand_case();
+    int unsigned base;
+    int unsigned targets[6];
+    int unsigned inserts_before;
+    int unsigned duplicates_before;
+    int unsigned alternations_before;
+    inserts_before = m_inserts;
+    duplicates_before = m_duplicates;
+    alternations_before = m_alternations;
+    online_set(1'b1, 30, 255);
+    sync_first_read();
+    base = (int'(probe_addr) + Words / 2) % Words;
+    for (int k = 0; k < 6; k++) begin
+      targets[k] = plain_word(base + 3 * k);
+      for (int j = 0; j < k; j++)
+      if (targets[k] == targets[j]) targets[k] = plain_word(targets[k] + 1);
+      flip_stored(targets[k], rnd() % LaneW);
+    end
+    // The word being scrubbed, read while its scrub runs
+    sync_first_read();
+    if (!in_cam(int'(probe_addr)) && !in_spare_row(int'(probe_addr)))
+      flip_stored(int'(probe_addr), rnd() % LaneW);
+    new_read(int'(probe_addr));
+    drive();
+    settle();
+    for (int k = 0; k < 6; k++) begin
+      step(0);
+      new_read(targets[k]);
+      drive();
+      settle();
+      if (k == 0) begin
+        step(0);
+        new_read(targets[0]);
+        drive();
+        settle();
+      end
+    end
+    repeat (12 * (Lat + 32)) step(0);
+    scrub_stop("demand queue");
+    if (m_inserts == inserts_before || m_duplicates == duplicates_before || m_drops == 0 ||
+        m_demands == 0 || m_alternations == alternations_before)
+      error($sformatf(
+            "demand case: %0d inserts, %0d duplicates, %0d drops, %0d demands, %0d alternations",
+            m_inserts - inserts_before,
+            m_duplicates - duplicates_before,
+            m_drops,
+            m_demands,
+            m_alternations - alternations_before
+            ));
+    for (int k = 0; k < 4; k++) begin
+      if (decode(backdoor(targets[k])).corrected)
+        error($sformatf("demand word %0d still holds its soft error", targets[k]));
+    end
+  endtask
+
+  // A stuck cell read in a loop: the word is queued again after each scrub and the patrol still
+  // completes its passes at no less than half its pace
+  task automatic scrub_stuck_loop();
+    int unsigned addr;
+    int unsigned passes_before;
+    logic [IoW-1:0] value;
+    addr  = plain_word(Words / 3);
+    value = u_main.peek(phys_row(addr) * Mux + addr % Mux);
+    u_main.stick(phys_row(addr) * Mux + addr % Mux, io_of(2), !value[io_of(2)]);
+    stuck_bit = 2;
+    stuck_value = !value[io_of(2)];
+    stuck_addr = int'(addr);
+    passes_before = passes_seen;
+    online_set(1'b1, 0, 0);
+    repeat (Words * (Lat + 2) * 2 * 2 + 40) begin
+      step(0);
+      if (!rd_pend) begin
+        new_read(addr);
+        drive();
+      end
+    end
+    scrub_stop("stuck cell read in a loop");
+    if (passes_seen < passes_before + 2)
+      error($sformatf("stuck cell loop: %0d passes in four pass times", passes_seen - passes_before
+            ));
+    if (m_demands < 4) error("stuck cell loop: demand scrubs missing");
+    stuck_addr = -1;
+    u_main.clear_faults();
+    if (REPAIR && (SpareCols > 0))
+      for (int a = 0; a < int'(Words); a++) u_main.stick(phys_row(a) * Mux + a % Mux, SkipIo, 1'b0);
+    ref_mem[addr] = backdoor(addr);
+  endtask
+
+  // Stop while a write-back waits for the port: the word ends, then the port is released
+  task automatic scrub_stop_case();
+    int unsigned seen;
+    seen = 0;
+    for (int n = 0; n < 24; n++) begin
+      int unsigned guard;
+      online_set(1'b1, 0, (n % 2 == 0) ? 255 : 3);
+      guard = 0;
+      while (!probe_wb_pending && guard < 4000) begin
+        if (probe_read1_pending && !in_cam(
+                int'(probe_addr)
+            ) && !in_spare_row(
+                int'(probe_addr)
+            ) && (rnd() % 4 == 0))
+          flip_stored(int'(probe_addr), rnd() % LaneW);
+        step(90);
+        guard++;
+      end
+      if (probe_wb_pending) seen++;
+      online_set(1'b0, 0, 0);
+      guard = 0;
+      while (online_busy && guard < 600) begin
+        step(90);
+        guard++;
+      end
+      if (online_busy) error("stopped scrub kept the port");
+      if (sw.busy) error("port released before the word scrub ended");
+      repeat (20) begin
+        step(90);
+        if (probe_first) error("scrub read after the stop");
+      end
+      settle();
+      scrub_check("stop with a write-back pending");
+    end
+    if (seen == 0) error("no stop with a write-back pending");
+  endtask
+
+  // Random traffic at the given load with soft errors arriving
+  task automatic scrub_traffic(int unsigned cycles, int unsigned load, int unsigned rate,
+                               int unsigned threshold, string what);
+    int unsigned passes_before;
+    int unsigned writebacks;
+    passes_before = passes_seen;
+    online_set(1'b1, rate, threshold);
+    repeat (cycles) begin
+      if (rnd() % 40 == 0) soft_error(plain_word(rnd()));
+      step(load);
+    end
+    writebacks = m_writebacks;
+    scrub_stop(what);
+    $display("%s: scrub %s: %0d passes, %0d write-backs, %0d demands, %0d drops", NAME, what,
+             passes_seen - passes_before, writebacks, m_demands, m_drops);
+    if (passes_seen - passes_before < 1) error($sformatf("%s: no scrub pass", what));
+  endtask
+
+  task automatic scrub_cases();
+    step(0);
+    inject_armed = 1'b0;
+    fill_words();
+    scrub_on = 1'b1;
+
+    scrub_quiet_passes(0);
+    scrub_quiet_passes(3);
+    read_back("after quiet scrub passes");
+
+    for (int threshold = 0; threshold < 2; threshold++) begin
+      online_set(1'b1, 6, threshold == 0 ? 0 : 255);
+      for (int offset = 0; offset < int'(Lat) + 5; offset++) begin
+        for (int kind = 0; kind < 4; kind++) scrub_window_case(offset, kind);
+      end
+      scrub_stop("scrub window cases");
+    end
+    read_back("after scrub window cases");
+
+    if (SHAPE.whole_word && (Lanes > 1)) scrub_mixed_lanes();
+    scrub_demand_case();
+    read_back("after demand scrubs");
+    scrub_stuck_loop();
+    scrub_stop_case();
+    scrub_traffic(CYCLES / 2, 90, 0, 0, "rate 0 threshold 0");
+    scrub_traffic(CYCLES / 4, 90, 3, 2, "rate 3 threshold 2");
+    read_back("after scrub traffic");
+
+    $display(
+        "%s: scrub writes by cycle after the read %0d/%0d/%0d/%0d/%0d/%0d+, late %0d, drops %0d, partial %0d, whole skipped %0d, reads %0d",
+        NAME, cover_scrub_wr[0], cover_scrub_wr[1], cover_scrub_wr[2], cover_scrub_wr[3],
+        cover_scrub_wr[4], cover_scrub_wr[5], cover_scrub_late, cover_scrub_drop,
+        cover_scrub_partial, cover_scrub_whole_skip, cover_scrub_rd);
+    if (Dual && cover_scrub_wr[0] == 0) error("no write in the scrub read's cycle");
+    for (int k = 1; k <= int'(Lat) + 1; k++)
+      if (cover_scrub_wr[k] == 0) error($sformatf("no write %0d cycles after the scrub read", k));
+    if (cover_scrub_late == 0 || cover_scrub_drop == 0 || cover_scrub_rd == 0)
+      error("scrub window cases left a late write, a drop or a read unseen");
+    if (!SHAPE.whole_word && Lanes > 1 && cover_scrub_partial == 0)
+      error("no write-back with a lane taken out");
+    if (SHAPE.whole_word && cover_scrub_whole_skip == 0) error("no whole-word write-back skipped");
+
+    scrub_on = 1'b0;
+    fill_words();
+  endtask
+
   // SEQUENCE
   initial begin
     int unsigned addr;
@@ -1020,6 +1557,21 @@ module tb_amb_online_harness
     rd_taken = 1'b0;
     wr_taken = 1'b0;
     track_misr = 1'b0;
+    stuck_addr = -1;
+    scrub_on = 1'b0;
+    scrub_quiet = 1'b0;
+    sw = '{default: '0};
+    m_prev_state = 0;
+    m_inserts = 0;
+    m_duplicates = 0;
+    m_alternations = 0;
+    m_passes = 0;
+    for (int k = 0; k < 6; k++) cover_scrub_wr[k] = 0;
+    cover_scrub_late = 0;
+    cover_scrub_drop = 0;
+    cover_scrub_partial = 0;
+    cover_scrub_whole_skip = 0;
+    cover_scrub_rd = 0;
     misr_model = '0;
     misr_next_addr = 0;
     func_req = '0;
@@ -1237,6 +1789,9 @@ module tb_amb_online_harness
 
     // ECC: first reads that find a soft error or a two-bit error
     if (Ecc) ecc_cases();
+
+    // ECC: scrub mode
+    if (Ecc) scrub_cases();
 
     // Full read-back and physical placement after everything above
     if (u_main.errors + u_spare.errors != 0) error("macro model errors");

@@ -111,6 +111,7 @@ module amb_scrub
   logic [Entries-1:0] match;
   logic take;
   logic duplicate;
+  logic ignore;
   logic insert;
   logic drop;
   logic pop;
@@ -122,6 +123,7 @@ module amb_scrub
 
   assign take = active && rsp_corrected;
   assign duplicate = (match != '0) || (scrubbing && (rsp_addr == word_addr));
+  assign ignore = take && duplicate;
   assign insert = take && !duplicate && !valid_q[Entries-1];
   assign drop = take && !duplicate && valid_q[Entries-1];
   assign pop = read_go && demand_q;
@@ -247,7 +249,7 @@ module amb_scrub
       // Queue: no address twice, entries contiguous from the head, one outcome per response
       assert (queue_unique(valid_q, addr_q));
       assert ((valid_q & (valid_q >> 1)) == (valid_q >> 1));
-      assert (!(insert && drop));
+      assert ($onehot0({ignore, insert, drop}));
       assert (!(pop && !valid_q[0]));
       assert (!(pop && (addr_q[0] != word_addr)));
       // The choice's own head is the queue's next head
@@ -270,7 +272,7 @@ module amb_scrub
   assert property (@(posedge clk) disable iff (!rst_n) queue_unique(valid_q, addr_q));
   assert property (@(posedge clk) disable iff (!rst_n)
       (valid_q & (valid_q >> 1)) == (valid_q >> 1));
-  assert property (@(posedge clk) disable iff (!rst_n) !(insert && drop));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ignore, insert, drop}));
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid_q[0] && (addr_q[0] == word_addr));
   assert property (@(posedge clk) disable iff (!rst_n) insert |=> valid_q != '0);
   /* verilator lint_on SYNCASYNCNET */

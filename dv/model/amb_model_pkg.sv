@@ -15,6 +15,7 @@ package amb_model_pkg;
   `include "amb_fuse_image.svh"
   `include "amb_count_model.svh"
   `include "amb_online_model.svh"
+  `include "amb_scrub_model.svh"
   `include "amb_model_repair.svh"
   `include "amb_model_check.svh"
 

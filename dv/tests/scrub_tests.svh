@@ -331,7 +331,6 @@ class amb_test_scrub_pass_time extends amb_scrub_patrol_base;
   task automatic phase(int unsigned rate, logic [63:0] which);
     int unsigned error_words[int unsigned][$];
     int unsigned want[int unsigned];
-    int unsigned scanned[int unsigned];
     amb_ecc_report expected[int unsigned];
     bit none[int unsigned];
     logic [31:0] value;
@@ -354,7 +353,6 @@ class amb_test_scrub_pass_time extends amb_scrub_patrol_base;
         soft_error(c, a, bits);
       end
       want[c] = smodels[c].pass_time(rate) <= TWO_PASS_LIMIT ? 3 : 2;
-      scanned[c] = 0;
       main_array(c).access_log.delete();
       main_array(c).access_log_on = 1'b1;
     end
@@ -454,7 +452,8 @@ class amb_test_scrub_pass_time extends amb_scrub_patrol_base;
                                          word0.size()));
       for (int k = 1; k < word0.size(); k++) begin
         longint unsigned period = word0[k] - word0[k-1];
-        info($sformatf("collar %0d (%0d words, read latency %0d) rate %0d: pass %0d took %0d cycles, %s write-backs, specification %0d",
+        if (k <= 2)
+          info($sformatf("collar %0d (%0d words, read latency %0d) rate %0d: pass %0d took %0d cycles, %s write-backs, specification %0d",
                        c, depth, cfg.shape[c].read_lat, rate, k, period,
                        k == 1 ? "with" : "without", m.pass_time(rate)));
         check(period == m.pass_time(rate), $sformatf(
@@ -502,6 +501,8 @@ class amb_test_scrub_pass_time extends amb_scrub_patrol_base;
   virtual task run();
     logic [63:0] which = ecc_collars();
     check(which != 0, "the build has no ECC collar");
+    scrub_config(0, 4, which);
+    which = mask;
     boards_create(which);
     reg_write_ok(REG_ECC_CE_THRESHOLD, 32'h1);
     phase(0, which);
@@ -512,23 +513,23 @@ endclass
 // PATROL UNDER TRAFFIC
 // Scrubbing at rate 0 with a steal threshold of 0 to 2 on every ECC collar, under random traffic
 // at 90% on every port of those collars over their first words (64, or a quarter of a smaller
-// collar). The collars whose pass at rate 0 takes at most 6,144 cycles (4, 6 and 7 of the default
-// build, every collar of the ECC sweep) take errors, the deeper ones run clean for the intrusion
-// and the counts. Ahead of the start the error collars get soft errors in hot and cold words, a
+// collar). Every ECC collar takes errors except collar 1 of the default build, which runs clean
+// for the intrusion and for counts that must stay 0. Ahead of the start the error collars get soft errors in hot and cold words, a
 // stuck cell in a cold and in a hot word, and, on every error collar but one of a single lane
 // (7 of the default build, 2 of the ECC sweep), an uncorrectable word and on a collar of two
-// lanes a word with a corrected and an uncorrectable lane. Under traffic they then get more soft errors, a stuck check bit, and single-bit
-// injections taken by functional writes to a cold and a hot word. Once every error collar has
-// finished two passes after the last error, the traffic stops and the macros must hold what the
-// model gives after one more pass: soft errors gone where no write came after them, stuck and
-// uncorrectable words as the model has them, written words with the codeword of their data. Every
-// read must have returned the model's data and flags, no access may have waited more than 2
-// cycles, and the window counts, online snapshots, ONLINE_STATE, ONLINE_STATUS and the interrupt
-// bits must follow the specification's rules. Two reads of a cold stuck word then give one or
-// two demand scrubs and no drop.
+// lanes a word with a corrected and an uncorrectable lane. Under traffic they then get more soft
+// errors, a stuck check bit, and single-bit injections taken by functional writes to a cold and
+// a hot word. Once every error collar has finished two passes after the last error, and at least
+// 8,000 cycles after the start, the traffic stops and the macros must hold what the model gives
+// after one more pass: soft errors gone where no write came after them, stuck and uncorrectable
+// words as the model has them, written words with the codeword of their data. Every read must
+// have returned the model's data and flags, no access may have waited more than 2 cycles, and
+// the window counts, online snapshots, ONLINE_STATE, ONLINE_STATUS and the interrupt bits must
+// follow the specification's rules. Two reads of a cold stuck word then give one or two demand
+// scrubs and no drop.
 class amb_test_scrub_patrol extends amb_scrub_patrol_base;
   localparam int unsigned HOT_WORDS = 64;
-  localparam longint unsigned ERROR_PASS_LIMIT = 6144;
+  localparam longint unsigned MIN_TRAFFIC = 8000;  // cycles of traffic at least
 
   int unsigned hot[int unsigned];
   int unsigned cold_soft[int unsigned][$];
@@ -639,17 +640,25 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
     int unsigned last = 0;
     int unsigned want[int unsigned];
     int unsigned threshold = $urandom_range(2);
+    longint unsigned traffic_start;
     logic [31:0] value;
     bit any_ue = 1'b0;
     check(ecc != 0, "the build has no ECC collar");
+    scrub_config(0, threshold, ecc);
+    ecc = mask;
     boards_create(ecc);
-    // The collar left without uncorrectable words is one lane wide and not whole-word where the
-    // build has one, so that a whole-word collar gets its word with both kinds of lane
+    // On a build of more than four ECC collars the last of the longest passes runs clean. The
+    // collar left without uncorrectable words is one lane wide and not whole-word where the build
+    // has one, so that a whole-word collar gets its word with both kinds of lane.
+    foreach (smodels[c]) errs[c] = 1'b1;
+    if (smodels.num() > 4) begin
+      int clean = -1;
+      foreach (smodels[c])
+        if (clean < 0 || smodels[c].pass_time(0) >= smodels[clean].pass_time(0)) clean = c;
+      errs[clean] = 1'b0;
+    end
     foreach (smodels[c])
-      if (smodels[c].pass_time(0) <= ERROR_PASS_LIMIT) begin
-        errs[c] = 1'b1;
-        if (!cfg.shape[c].whole_word && shape_lanes(cfg.shape[c]) == 1) last = c;
-      end
+      if (errs[c] && !cfg.shape[c].whole_word && shape_lanes(cfg.shape[c]) == 1) last = c;
     if (errs != 0 && !errs[last])
       foreach (smodels[c]) if (errs[c]) last = c;
     foreach (smodels[c]) begin
@@ -661,10 +670,10 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
     info($sformatf("collars with errors 0x%0h, uncorrectable words on all but collar %0d, threshold %0d",
                    errs, last, threshold));
 
-    scrub_config(0, threshold, ecc);
     scrub_start();
     foreach (env.func[c]) env.func[c].reset_waits();
     set_traffic(ecc, 90);
+    traffic_start = env.vif.cycle;
     wait_clk(1500);
     foreach (smodels[c]) if (errs[c]) place_late(c);
     foreach (smodels[c]) begin
@@ -674,6 +683,8 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
       want[c] = passes + 2;
     end
     wait_collar_passes(want, 200000);
+    if (env.vif.cycle - traffic_start < MIN_TRAFFIC)
+      wait_clk(int'(MIN_TRAFFIC - (env.vif.cycle - traffic_start)));
     traffic_stop();
     quiesce(ecc);
     report_waits(ecc, "scrubbing at rate 0 under 90% traffic");

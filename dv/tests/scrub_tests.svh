@@ -240,17 +240,22 @@ class amb_scrub_patrol_base extends amb_scrub_test_base;
     wait_clk(4);
   endtask
 
-  function logic [31:0] inject_word(int unsigned c, int unsigned lane, int unsigned pos);
-    return 32'(c) | (32'(lane) << ECC_INJ_LANE) | (32'b01 << ECC_INJ_VALID) |
-        (32'(pos & 8'hFF) << ECC_INJ_POS0);
+  function logic [31:0] inject_word(int unsigned c, int unsigned lane, bit [1:0] valid,
+                                    int unsigned pos0, int unsigned pos1);
+    return 32'(c) | (32'(lane) << ECC_INJ_LANE) | (32'(valid) << ECC_INJ_VALID) |
+        (32'(pos0 & 8'hFF) << ECC_INJ_POS0) | (32'(pos1 & 8'hFF) << ECC_INJ_POS1);
   endfunction
 
-  // Arm a single-bit injection and let a directed write of every lane take it
-  task automatic inject_write(int unsigned c, int unsigned a, int unsigned lane, int unsigned pos);
+  // Arm an injection of one bit, or of two with pos1, and let a directed write of every lane
+  // take it
+  task automatic inject_write(int unsigned c, int unsigned a, int unsigned lane, int unsigned pos0,
+                              int pos1 = -1);
     int unsigned taken_earlier = boards[c].injected;
-    reg_write_ok(REG_ECC_INJECT, inject_word(c, lane, pos));
+    bit [1:0] valid = pos1 < 0 ? 2'b01 : 2'b11;
+    int unsigned second = pos1 < 0 ? 0 : pos1;
+    reg_write_ok(REG_ECC_INJECT, inject_word(c, lane, valid, pos0, second));
     wait_clk(12);
-    boards[c].report.inject_write(lane, 2'b01, pos, 0);
+    boards[c].report.inject_write(lane, valid, pos0, second);
     env.func[c].push_write(a, random_data(c), '1);
     quiesce(64'h1 << c);
     check(boards[c].injected == taken_earlier + 1, $sformatf(
@@ -514,13 +519,17 @@ endclass
 // Scrubbing at rate 0 with a steal threshold of 0 to 2 on every ECC collar, under random traffic
 // at 90% on every port of those collars over their first words (64, or a quarter of a smaller
 // collar). Every ECC collar takes errors except collar 1 of the default build, which runs clean
-// for the intrusion and for counts that must stay 0. Ahead of the start the error collars get soft errors in hot and cold words, a
-// stuck cell in a cold and in a hot word, and, on every error collar but one of a single lane
-// (7 of the default build, 2 of the ECC sweep), an uncorrectable word and on a collar of two
-// lanes a word with a corrected and an uncorrectable lane. Under traffic they then get more soft
-// errors, a stuck check bit, and single-bit injections taken by functional writes to a cold and
-// a hot word. Once every error collar has finished two passes after the last error, and at least
-// 8,000 cycles after the start, the traffic stops and the macros must hold what the model gives
+// for the intrusion and for counts that must stay 0. Ahead of the start the error collars get
+// soft errors in hot and cold words, a stuck cell in a cold and in a hot word, and, on every
+// error collar but one of a single lane (7 of the default build, 2 of the ECC sweep), an
+// uncorrectable word and on a collar of two lanes a word with a corrected and an uncorrectable
+// lane. Under traffic they then get, in each
+// round, more soft errors, a stuck check bit, and single-bit injections taken by functional
+// writes to a cold and a hot word, and in the first round a double injection into a cold word on
+// the collars with uncorrectable words. A round ends when every error collar has finished two
+// passes after its errors. There are three rounds where every pass at rate 0 takes at most
+// 2,048 cycles (the ECC sweep) and one otherwise. After the last round, and at least 8,000
+// cycles after the start, the traffic stops and the macros must hold what the model gives
 // after one more pass: soft errors gone where no write came after them, stuck and uncorrectable
 // words as the model has them, written words with the codeword of their data. Every read must
 // have returned the model's data and flags, no access may have waited more than 2 cycles, and
@@ -537,8 +546,10 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
   int unsigned ue_words[int unsigned][$];
   int unsigned cold_stuck[int unsigned][$];
   int unsigned hot_stuck[int unsigned];
-  int unsigned inject_cold[int unsigned];
-  int unsigned inject_hot[int unsigned];
+  int unsigned inject_cold[int unsigned][$];
+  int unsigned inject_hot[int unsigned][$];
+  int unsigned early_ue[int unsigned];  // uncorrectable words placed ahead of the start
+  int unsigned rounds;
   bit ue_collar[int unsigned];
 
   function amb_word_t one_bit(int unsigned c);
@@ -579,20 +590,23 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
     int unsigned lanes = shape_lanes(cfg.shape[c]);
     int unsigned list[$];
     hot[c] = depth / 4 < HOT_WORDS ? depth / 4 : HOT_WORDS;
-    pick(hot[c], depth - 1, 5, used, list);
+    pick(hot[c], depth - 1, 3 + 2 * rounds, used, list);
     cold_soft[c] = list;
-    pick(0, hot[c] - 1, 3, used, list);
+    pick(0, hot[c] - 1, 2 + rounds, used, list);
     hot_soft[c] = list;
-    pick(hot[c], depth - 1, 2, used, list);
+    pick(hot[c], depth - 1, 1 + rounds, used, list);
     cold_stuck[c] = list;
-    pick(0, hot[c] - 1, 2, used, list);
+    pick(0, hot[c] - 1, 1, used, list);
     hot_stuck[c] = list[0];
-    inject_hot[c] = list[1];
-    pick(hot[c], depth - 1, 1, used, list);
-    inject_cold[c] = list[0];
+    pick(0, hot[c] - 1, rounds, used, list);
+    inject_hot[c] = list;
+    pick(hot[c], depth - 1, rounds, used, list);
+    inject_cold[c] = list;
     ue_words[c].delete();
+    early_ue[c] = 0;
     if (ue_collar[c]) begin
-      pick(hot[c], depth - 1, lanes > 1 ? 2 : 1, used, list);
+      early_ue[c] = lanes > 1 ? 2 : 1;
+      pick(hot[c], depth - 1, early_ue[c] + 1, used, list);
       ue_words[c] = list;
     end
     foreach (used[a]) plant(c, a);
@@ -609,16 +623,23 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
     stuck_inverse(c, hot_stuck[c], random_stored_bit(c, 1'b0));
   endfunction
 
-  // Errors placed under traffic while the collar's port is quiet
-  task automatic place_late(int unsigned c);
+  // Errors of round r placed under traffic while the collar's port is quiet. The first round
+  // also leaves an uncorrectable word, written with a double injection.
+  task automatic place_late(int unsigned c, int unsigned r);
+    int unsigned lanes = shape_lanes(cfg.shape[c]);
     set_traffic(64'h1 << c, 0);
-    for (int k = 3; k < 5; k++) soft_error(c, cold_soft[c][k], one_bit(c));
-    soft_error(c, hot_soft[c][2], one_bit(c));
-    stuck_inverse(c, cold_stuck[c][1], random_stored_bit(c, 1'b1));
-    inject_write(c, inject_cold[c], $urandom_range(shape_lanes(cfg.shape[c]) - 1),
-                 $urandom_range(lane_w(c) - 1));
-    inject_write(c, inject_hot[c], $urandom_range(shape_lanes(cfg.shape[c]) - 1),
-                 $urandom_range(lane_w(c) - 1));
+    soft_error(c, cold_soft[c][3+2*r], one_bit(c));
+    soft_error(c, cold_soft[c][4+2*r], one_bit(c));
+    soft_error(c, hot_soft[c][2+r], one_bit(c));
+    stuck_inverse(c, cold_stuck[c][1+r], random_stored_bit(c, 1'b1));
+    inject_write(c, inject_cold[c][r], $urandom_range(lanes - 1), $urandom_range(lane_w(c) - 1));
+    inject_write(c, inject_hot[c][r], $urandom_range(lanes - 1), $urandom_range(lane_w(c) - 1));
+    if (r == 0 && ue_collar[c]) begin
+      int unsigned p = $urandom_range(lane_w(c) - 1);
+      int unsigned q;
+      do q = $urandom_range(lane_w(c) - 1); while (q == p);
+      inject_write(c, ue_words[c][early_ue[c]], $urandom_range(lanes - 1), p, q);
+    end
     set_traffic(64'h1 << c, 90);
   endtask
 
@@ -629,9 +650,9 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
   endfunction
 
   function bit error_word(int unsigned c, int unsigned a);
-    if (a == hot_stuck[c] || a == inject_cold[c] || a == inject_hot[c]) return 1'b1;
+    if (a == hot_stuck[c]) return 1'b1;
     return listed(cold_soft[c], a) || listed(hot_soft[c], a) || listed(cold_stuck[c], a) ||
-        listed(ue_words[c], a);
+        listed(ue_words[c], a) || listed(inject_cold[c], a) || listed(inject_hot[c], a);
   endfunction
 
   virtual task run();
@@ -661,28 +682,33 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
       if (errs[c] && !cfg.shape[c].whole_word && shape_lanes(cfg.shape[c]) == 1) last = c;
     if (errs != 0 && !errs[last])
       foreach (smodels[c]) if (errs[c]) last = c;
+    // Three rounds of late errors where every pass is short, one otherwise
+    rounds = 3;
+    foreach (smodels[c]) if (errs[c] && smodels[c].pass_time(0) > 2048) rounds = 1;
     foreach (smodels[c]) begin
       ue_collar[c] = errs[c] && c != last;
       if (ue_collar[c]) any_ue = 1'b1;
       if (errs[c]) place_early(c);
       else hot[c] = cfg.shape[c].words / 4 < HOT_WORDS ? cfg.shape[c].words / 4 : HOT_WORDS;
     end
-    info($sformatf("collars with errors 0x%0h, uncorrectable words on all but collar %0d, threshold %0d",
-                   errs, last, threshold));
+    info($sformatf("collars with errors 0x%0h, uncorrectable words on all but collar %0d, threshold %0d, %0d rounds",
+                   errs, last, threshold, rounds));
 
     scrub_start();
     foreach (env.func[c]) env.func[c].reset_waits();
     set_traffic(ecc, 90);
     traffic_start = env.vif.cycle;
     wait_clk(1500);
-    foreach (smodels[c]) if (errs[c]) place_late(c);
-    foreach (smodels[c]) begin
-      int unsigned passes;
-      if (!errs[c]) continue;
-      collar_passes(c, passes);
-      want[c] = passes + 2;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      foreach (smodels[c]) if (errs[c]) place_late(c, r);
+      foreach (smodels[c]) begin
+        int unsigned passes;
+        if (!errs[c]) continue;
+        collar_passes(c, passes);
+        want[c] = passes + 2;
+      end
+      wait_collar_passes(want, 200000);
     end
-    wait_collar_passes(want, 200000);
     if (env.vif.cycle - traffic_start < MIN_TRAFFIC)
       wait_clk(int'(MIN_TRAFFIC - (env.vif.cycle - traffic_start)));
     traffic_stop();
@@ -700,8 +726,9 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
       check(boards[c].checked > 1000, $sformatf("collar %0d: only %0d reads checked", c,
                                                 boards[c].checked));
       if (errs[c])
-        check(boards[c].injected == 2, $sformatf("collar %0d: %0d injections taken, 2 expected",
-                                                 c, boards[c].injected));
+        check(boards[c].injected == 2 * rounds + int'(ue_collar[c]), $sformatf(
+              "collar %0d: %0d injections taken, %0d expected", c, boards[c].injected,
+              2 * rounds + int'(ue_collar[c])));
     end
     compare_models("after two passes from the last error");
 
@@ -757,7 +784,7 @@ class amb_test_scrub_patrol extends amb_scrub_patrol_base;
                 online[0][8:0] == r.syndrome, $sformatf(
                 "collar %0d: online record %08h at word %0d, expected valid, uncorrectable and overflow at one of the uncorrectable words with the model's lane %0d and syndrome 0x%0h",
                 c, online[0], a, r.lane, r.syndrome));
-          check(ue_count >= ue_words[c].size() * passes_before &&
+          check(ue_count >= early_ue[c] * passes_before &&
                 ue_count <= ue_words[c].size() * (after + 1), $sformatf(
                 "collar %0d: %0d uncorrectable scrub reads of %0d words over %0d to %0d passes",
                 c, ue_count, ue_words[c].size(), passes_before, after));

@@ -368,6 +368,8 @@ class amb_scrub_race_base extends amb_scrub_test_base;
       return;
     end
     t = t0 + lat + 2 + scrub_rate;
+    amb_report::debug($sformatf("%s: set in cycle %0d to 0x%0h, read of the word before in %0d", tag,
+                                set_cycle, found, t0));
 
     // The functional write, queued for its cycle
     wdata = random_data(c);
@@ -536,9 +538,10 @@ endclass
 // functional write in the cycle of its scrub read (on a single-port collar the write is served
 // first and the read follows it), in each cycle the read is in flight, in the cycle its data
 // reaches the save register, in the write-back slot, after the write-back and while traffic holds
-// the write-back back. Writes enable one lane, every lane or none. After each case the word holds
-// the functional data in the written lanes and the corrected codeword in the other corrected
-// lanes, and SCRUB_WRITEBACKS counts the write-back the model expects.
+// the write-back back, at a random rate and at rate 0. Writes enable one lane, every lane or none.
+// After each case the word holds the functional data in the written lanes and the corrected
+// codeword in the other corrected lanes, and SCRUB_WRITEBACKS counts the write-back the model
+// expects.
 class amb_test_scrub_write_cycles extends amb_scrub_race_base;
   function void cases_of(int unsigned c, output amb_scrub_race_case_t list[$]);
     amb_shape_t s = cfg.shape[c];
@@ -586,32 +589,38 @@ class amb_test_scrub_write_cycles extends amb_scrub_race_base;
     check(list.size() != 0, "the build has no ECC collar for the cases");
     foreach (list[k]) which[list[k]] = 1'b1;
     reg_write_ok(REG_INT_STATUS, 32'hFF);
-    scrub_start($urandom_range(3, 1), 4, which);
-    foreach (list[k]) begin
-      log_on(list[k]);
-      env.func[list[k]].check_waits = 1'b1;
+
+    // A random rate, then rate 0, where the next word's read is wanted right after the slot
+    for (int round = 0; round < 2; round++) begin
+      scrub_start(round == 0 ? $urandom_range(3, 1) : 0, 4, which);
+      foreach (list[k]) begin
+        log_on(list[k]);
+        env.func[list[k]].check_waits = 1'b1;
+        env.func[list[k]].reset_waits();
+      end
+      wait_clk(50);
+      foreach (list[k]) begin
+        int unsigned c = list[k];
+        amb_scrub_race_case_t cases[$];
+        cases_of(c, cases);
+        info($sformatf("collar %0d (%s, latency %0d, %0d lanes): %0d cases at rate %0d", c,
+                       cfg.shape[c].port.name(), cfg.shape[c].read_lat, shape_lanes(cfg.shape[c]),
+                       cases.size(), scrub_rate));
+        foreach (cases[i])
+          race_case(c, cases[i], $sformatf(
+                    "rate %0d, %s offset %0d, errors in lanes 0x%0h, write of lanes 0x%0h",
+                    scrub_rate, cases[i].kind.name(), cases[i].offset, cases[i].ce_lanes,
+                    cases[i].write_lanes));
+        log_off(c);
+      end
+      foreach (list[k]) expect_online_flags(list[k], 1'b0, 1'b1, "after corrected scrub reads only");
+      online_stop();
+      reg_read(REG_INT_STATUS, status);
+      check(status[INT_ONLINE_ERR] == 0 && status[INT_ECC_UE] == 0 && status[INT_ECC_CE] == 0,
+            $sformatf("INT_STATUS 0x%02h after corrected scrub reads only", status));
+      check_as_found(all_collars());
+      report_waits(which, $sformatf("writes to scrubbed words at rate %0d", scrub_rate));
     end
-    wait_clk(50);
-    foreach (list[k]) begin
-      int unsigned c = list[k];
-      amb_scrub_race_case_t cases[$];
-      cases_of(c, cases);
-      info($sformatf("collar %0d (%s, latency %0d, %0d lanes): %0d cases at rate %0d", c,
-                     cfg.shape[c].port.name(), cfg.shape[c].read_lat, shape_lanes(cfg.shape[c]),
-                     cases.size(), scrub_rate));
-      foreach (cases[i])
-        race_case(c, cases[i], $sformatf("%s offset %0d, errors in lanes 0x%0h, write of lanes 0x%0h",
-                                         cases[i].kind.name(), cases[i].offset, cases[i].ce_lanes,
-                                         cases[i].write_lanes));
-      log_off(c);
-    end
-    foreach (list[k]) expect_online_flags(list[k], 1'b0, 1'b1, "after corrected scrub reads only");
-    online_stop();
-    reg_read(REG_INT_STATUS, status);
-    check(status[INT_ONLINE_ERR] == 0 && status[INT_ECC_UE] == 0 && status[INT_ECC_CE] == 0,
-          $sformatf("INT_STATUS 0x%02h after corrected scrub reads only", status));
-    check_as_found(all_collars());
-    report_waits(which, "writes to scrubbed words");
   endtask
 endclass
 
@@ -658,6 +667,7 @@ class amb_test_scrub_whole_word extends amb_scrub_race_base;
     log_on(c);
     scrub_start($urandom_range(2), 4, 64'h1 << c);
     model.online_start();
+    info($sformatf("collar %0d at rate %0d", c, scrub_rate));
     wait_clk(40);
     foreach (plain[i])
       race_case(c, plain[i], $sformatf("%s offset %0d, errors in lanes 0x%0h", plain[i].kind.name(),

@@ -1221,6 +1221,7 @@ class amb_test_scrub_start_rules extends amb_scrub_race_base;
     longint t0;
     longint t;
     longint released = -1;
+    longint stopped;
     longint wb_cycle = -1;
     string tag;
     scrub_start(2, 255, 64'h1 << c);
@@ -1240,13 +1241,15 @@ class amb_test_scrub_start_rules extends amb_scrub_race_base;
       return;
     end
     t = t0 + lat + 4;
+    // The write of the word comes well after the stop, while the write-back still waits
     before_cycle(t + lat + 1);
-    push_traffic(c);
+    repeat (40) push_traffic(c);
     if (write_word) drv.push_write(a, wdata, amb_ecc_code::lane_be(s, wlanes));
-    repeat (100) push_traffic(c);
+    repeat (60) push_traffic(c);
     before_cycle(t + lat + 6);
     command(CMD_ONLINE_STOP);
     check(!last_err, "ONLINE_STOP rejected");
+    stopped = env.apb.last_access_cycle;
     forever begin
       reg_read(REG_STATUS, value);
       if (!value[ST_ONLINE_ACTIVE]) begin
@@ -1270,6 +1273,14 @@ class amb_test_scrub_start_rules extends amb_scrub_race_base;
     want = write_word ? amb_scrub_race_word::func_write(s, found, wdata, wlanes) : found;
     want = amb_scrub_race_word::write_back(s, want, found, due);
     check(reads == 1, $sformatf("%s: %0d reads of the word", tag, reads));
+    if (write_word)
+      check(longint'(drv.mem_written[a]) > stopped, $sformatf(
+            "%s: the write was accepted in cycle %0d, not after the stop in cycle %0d", tag,
+            drv.mem_written[a], stopped));
+    if (wb_cycle >= 0)
+      check(wb_cycle > stopped, $sformatf(
+            "%s: write-back in cycle %0d, not after the stop in cycle %0d", tag, wb_cycle,
+            stopped));
     check((due != 0) == (wb_cycle >= 0), $sformatf(
           "%s: write-back in cycle %0d, lanes due 0x%0h", tag, wb_cycle, due));
     if (wb_cycle >= 0 && released >= 0)

@@ -3,7 +3,9 @@
 // testbench sees: corrected functional read responses at the port, and the engine's scrub reads
 // and write-backs at the macro. Each cycle is fed as begin_cycle, scrub_read, write_back,
 // func_write, response and end_cycle, in that order. The model checks the word of every scrub
-// read and every write-back, and predicts the demand, drop, write-back and pass counts.
+// read and every write-back, and predicts the demand, drop, write-back and pass counts. The
+// stored words and what a word scrub writes back come from the scrub model, which the
+// write-backs keep up to date.
 typedef enum {
   SCRUB_PATROL,
   SCRUB_DEMAND
@@ -37,6 +39,7 @@ class amb_scrub_queue_model;
 
   amb_shape_t shape;
   int unsigned collar;
+  amb_scrub_model words;
   int unsigned depth;
   int unsigned lanes;
   int unsigned rate;
@@ -54,8 +57,9 @@ class amb_scrub_queue_model;
   // The word being scrubbed
   bit scrubbing;
   amb_scrub_word_t current;
-  int unsigned pending_lanes;  // lanes still to write back
-  amb_word_t repaired;  // stored bits the write-back must write
+  int unsigned scrub_lanes;  // lanes the scrub read found to write back
+  int unsigned pending_lanes;  // those still to write back
+  amb_word_t repaired;  // the word after its write-back
   bit whole_word_pending;
 
   longint cycle;
@@ -76,9 +80,10 @@ class amb_scrub_queue_model;
   int unsigned unresolved;  // choices that the port does not tell apart (see scrub_read)
   string mismatches[$];
 
-  function new(amb_shape_t shape, int unsigned collar);
+  function new(amb_shape_t shape, int unsigned collar, amb_scrub_model words);
     this.shape = shape;
     this.collar = collar;
+    this.words = words;
     depth = int'(shape.words);
     lanes = shape_lanes(shape);
     reset();
@@ -150,40 +155,20 @@ class amb_scrub_queue_model;
     queue_at_start = queue;
   endfunction
 
-  function int unsigned lane_width();
-    return amb_ecc_code::lane_w(shape.ecc);
-  endfunction
-
-  // Decoded scrub read: corrected lanes are written back with their corrected codeword, minus
-  // lanes that functional writes take out later; a whole-word collar writes every lane, and only
-  // when some lane was corrected and none is uncorrectable
-  function void decode_read(amb_word_t stored);
-    int unsigned corrected = 0;
-    int unsigned broken = 0;
-    int unsigned w = lane_width();
-    repaired = stored;
-    for (int unsigned l = 0; l < lanes; l++) begin
-      amb_word_t data;
-      amb_word_t fixed;
-      int unsigned syn;
-      amb_ecc_class_e kind = amb_ecc_code::decode_lane(shape.ecc,
-                                                       amb_ecc_code::lane_of(shape, stored, l),
-                                                       data, syn);
-      if (kind == ECC_CE) begin
-        corrected |= 1 << l;
-        fixed = amb_ecc_code::encode_lane(shape.ecc, data);
-        for (int unsigned i = 0; i < w; i++) repaired[l*w+i] = fixed[i];
-      end else if (kind == ECC_UE) begin
-        broken |= 1 << l;
-      end
-    end
-    if (shape.whole_word) begin
-      whole_word_pending = corrected != 0 && broken == 0;
-      pending_lanes = whole_word_pending ? (1 << lanes) - 1 : 0;
-    end else begin
-      whole_word_pending = 1'b0;
-      pending_lanes = corrected;
-    end
+  // Lanes the scrub writes back: those the scrub model corrects, every lane on a whole-word
+  // collar, less the lanes that functional writes take out later
+  function void decode_read(int unsigned word);
+    bit writes;
+    amb_word_t read_value = words.value(word);
+    repaired = words.scrubbed(word, writes);
+    pending_lanes = 0;
+    scrub_lanes = 0;
+    whole_word_pending = writes && shape.whole_word;
+    if (!writes) return;
+    for (int unsigned l = 0; l < lanes; l++)
+      if (shape.whole_word || ((read_value ^ repaired) & amb_ecc_code::lane_bits(shape, l)) != '0)
+        pending_lanes |= 1 << l;
+    scrub_lanes = pending_lanes;
   endfunction
 
   // Which word the engine should have chosen, given the queue at the start of the read's cycle.
@@ -208,8 +193,8 @@ class amb_scrub_queue_model;
     end
   endfunction
 
-  // The engine's read of a logical word reached the macro; stored is what the macro returned
-  function void scrub_read(int unsigned word, amb_word_t stored);
+  // The engine's read of a logical word reached the macro
+  function void scrub_read(int unsigned word);
     bit may_demand;
     bit may_patrol;
     bit demand_word;
@@ -253,14 +238,13 @@ class amb_scrub_queue_model;
     current.ended = -1;
     current.wrote_back = 1'b0;
     scrubbing = 1'b1;
-    decode_read(stored);
+    decode_read(word);
   endfunction
 
   // The engine wrote the macro word of a logical word
   function void write_back(int unsigned word, amb_word_t data, amb_word_t mask);
     amb_word_t lanes_bits = '0;
     amb_word_t stored_bits = '0;
-    int unsigned w = lane_width();
     for (int unsigned l = 0; l < lanes; l++) begin
       if (pending_lanes[l]) lanes_bits |= amb_ecc_code::lane_bits(shape, l);
       stored_bits |= amb_ecc_code::lane_bits(shape, l);
@@ -279,6 +263,12 @@ class amb_scrub_queue_model;
     if (((data ^ repaired) & lanes_bits) != '0)
       mismatch($sformatf("write-back of word %0d writes 0x%0h, 0x%0h expected", word,
                          data & lanes_bits, repaired & lanes_bits));
+    if (pending_lanes == scrub_lanes) begin
+      void'(words.scrub(word));
+    end else begin
+      words.stored[word] = (words.image(word) & ~lanes_bits) | (repaired & lanes_bits);
+      words.writebacks++;
+    end
     if (writebacks < COUNT_MAX) writebacks++;
     current.wrote_back = 1'b1;
     pending_lanes = 0;

@@ -572,10 +572,12 @@ class amb_test_scrub_stuck_loop extends amb_scrub_demand_base;
 
     // Each pass as it ends: the window's count has moved to it
     while (queue_model.passes < want_passes && env.vif.cycle - start_cycle < limit) begin
+      // The count may reach the window a few cycles after the pass ends at the macro
       if (queue_model.passes != seen_passes) begin
         int unsigned earlier = queue_model.passes;
         int unsigned passes;
         bit err;
+        wait_clk(16);
         passes_of(collar, passes, err);
         check(passes >= earlier && passes <= queue_model.passes, $sformatf(
               "collar %0d: window shows %0d passes, the model %0d to %0d", collar, passes, earlier,

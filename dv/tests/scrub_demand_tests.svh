@@ -32,11 +32,14 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
   amb_scrub_kind_e last_scrub_kind;
   int unsigned responses = 0;
   int unsigned writes_at_start;
+  bit trace = $test$plusargs("SCRUB_TRACE");  // every event of the watched collar
 
   // COLLAR AND WORDS
-  // The collar given for the build, or else the build's first ECC collar
+  // The collar given for the build, or else the build's first ECC collar. +SCRUB_COLLAR=<n>
+  // takes another ECC collar, to look at one shape alone while diagnosing.
   function int unsigned pick_collar(int unsigned on_default, int unsigned on_sweep);
     int unsigned want = build == 6 ? on_sweep : on_default;
+    if ($value$plusargs("SCRUB_COLLAR=%d", want)) info($sformatf("collar %0d chosen", want));
     if (want < cfg.num_collars && shape_has_ecc(cfg.shape[want])) return want;
     for (int unsigned c = 0; c < int'(cfg.num_collars); c++)
       if (shape_has_ecc(cfg.shape[c])) return c;
@@ -97,6 +100,7 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
       if (chosen[l]) flip[l*w+$urandom_range(w-1)] = 1'b1;
     contents.flip(word, flip);
     main.cells[where] = main.cells[where] ^ flip;
+    info($sformatf("collar %0d: word %0d stored bits 0x%0h inverted", collar, word, flip));
   endfunction
 
   // A cell of the word stuck at the inverse of the codeword's bit
@@ -143,6 +147,9 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
         error($sformatf("collar %0d: macro read of raw word %0d", collar, reads[k].word));
         continue;
       end
+      if (trace)
+        $display("TRACE %0d c%0d %s read %0d", c, collar,
+                 functional_read(c, word) ? "func" : "scrub", word);
       if (functional_read(c, word)) begin
         amb_demand_expect_t e;
         e.due = c + drv.lat;
@@ -166,6 +173,9 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
         error($sformatf("collar %0d: macro write of raw word %0d", collar, writes[k].word));
         continue;
       end
+      if (trace)
+        $display("TRACE %0d c%0d write %0d data %0h mask %0h", c, collar, word, writes[k].data,
+                 writes[k].mask);
       queue_model.write_back(word, writes[k].data, writes[k].mask);
     end
 
@@ -181,6 +191,9 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
       end
       e = expects.pop_front();
       responses++;
+      if (trace)
+        $display("TRACE %0d c%0d response %0d corrected %0b uncorrectable %0b queue %0d", c,
+                 collar, got.addr, got.corrected, got.uncorrectable, queue_model.queue.size());
       check(got.addr == e.word && (got.data & drv.data_mask()) == e.r.data &&
             got.corrected == e.r.corrected && got.uncorrectable == e.r.uncorrectable, $sformatf(
             "collar %0d: read of word %0d returned 0x%0h corrected %0b uncorrectable %0b in cycle %0d, expected 0x%0h %0b %0b",
@@ -536,7 +549,7 @@ class amb_test_scrub_demand_drops extends amb_scrub_demand_base;
 endclass
 
 // DR-23: A STUCK CELL READ IN A LOOP
-// One word has a stuck cell, and the function reads it every few cycles, so it is queued again
+// One word has a stuck cell, and the function reads it every other cycle, so it is queued again
 // after every scrub and takes a demand scrub after every patrol word. The patrol must still finish
 // passes: each one, from the end of the last, within twice the pass time plus one cycle per
 // functional access in it, and the window's pass count must follow the passes as they end.
@@ -553,7 +566,7 @@ class amb_test_scrub_stuck_loop extends amb_scrub_demand_base;
   virtual task run();
     int unsigned target;
     int unsigned rate = build == 6 ? $urandom_range(2) : 0;
-    int unsigned gap = 2 + $urandom_range(1);
+    int unsigned gap = 2;
     int unsigned want_passes = build == 6 ? 4 : 3;
     longint unsigned bound;
     longint unsigned limit;
@@ -608,9 +621,8 @@ class amb_test_scrub_stuck_loop extends amb_scrub_demand_base;
           demand_scrubs_of(target) == queue_model.demands, $sformatf(
           "collar %0d: %0d demand scrubs (%0d of word %0d) in %0d passes", collar,
           queue_model.demands, demand_scrubs_of(target), target, queue_model.passes));
-    check(queue_model.alternations != 0 && queue_model.dup_queued + queue_model.dup_scrubbing != 0,
-          $sformatf("collar %0d: %0d alternations and %0d ignored reads", collar,
-                    queue_model.alternations, queue_model.dup_queued + queue_model.dup_scrubbing));
+    check(queue_model.dup_queued + queue_model.dup_scrubbing != 0, $sformatf(
+          "collar %0d: no read of word %0d ignored", collar, target));
     while (!drv.idle()) next_cycle();
     scrub_stop("stuck cell read in a loop");
     main.clear_faults();

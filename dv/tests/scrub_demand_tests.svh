@@ -24,7 +24,9 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
   int unsigned read_lat;
 
   // Watcher
+  bit watcher_started = 1'b0;
   bit watching = 1'b0;
+  int unsigned queued_at_release;
   amb_demand_expect_t expects[$];
   longint unsigned func_reads[$];  // cycles of functional reads at the macro
   longint last_scrub_read = -1;
@@ -230,9 +232,11 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
     logic [63:0] which = '0;
     which[collar] = 1'b1;
     scrub_config(rate, threshold, which);
-    fork
-      watch();
-    join_none
+    if (!watcher_started)
+      fork
+        watch();
+      join_none
+    watcher_started = 1'b1;
     main.access_log.delete();
     main.access_log_on = 1'b1;
     drv.read_log.delete();
@@ -257,6 +261,7 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
     online_stop();
     repeat (4) next_cycle();
     watching = 1'b0;
+    queued_at_release = queue_model.queue.size();
     queue_model.release_port();
     while (queue_model.mismatches.size() != 0) error(queue_model.mismatches.pop_front());
     check(expects.size() == 0, $sformatf("collar %0d: %0d reads not returned", collar,
@@ -490,10 +495,13 @@ endclass
 // Five to eight words with correctable errors are read back to back inside the wait after a
 // patrol read, with the rate long enough that every response returns before the engine wants its
 // next word: the first four are queued in read order and the rest dropped. The engine then
-// alternates demand and patrol words, and only the queued words are written back.
+// alternates demand and patrol words, and only the queued words are written back. Then, after a
+// new start, four other words are queued and the test stops at once; after the release and a
+// third start the engine must take patrol words only.
 class amb_test_scrub_demand_drops extends amb_scrub_demand_base;
   virtual task run();
     int unsigned words[$];
+    int unsigned extra[$];
     int unsigned count = 5 + $urandom_range(3);
     int unsigned rate = 16;
     longint unsigned burst;
@@ -501,8 +509,9 @@ class amb_test_scrub_demand_drops extends amb_scrub_demand_base;
     int unsigned order[$];
     string kinds;
     use_collar(pick_collar(4, 2));
-    far_words(count, words);
+    far_words(count + 4, words);
     foreach (words[k]) flip_bits(words[k]);
+    for (int unsigned k = 0; k < 4; k++) extra.push_back(words.pop_back());
     info($sformatf("collar %0d: %0d words %p with correctable errors", collar, count, words));
     scrub_start(rate, 4);
     wait_until_scrubs(2, 2000, "the first patrol words");
@@ -545,6 +554,23 @@ class amb_test_scrub_demand_drops extends amb_scrub_demand_base;
           queue_model.drops == count - 4, $sformatf(
           "collar %0d: %0d demand scrubs, %0d write-backs, %0d drops", collar,
           queue_model.demands, queue_model.writebacks, queue_model.drops));
+
+    // Four more words queued, and ONLINE_STOP at once: the release empties the queue, so after
+    // a new start the engine takes patrol words only
+    scrub_start(rate, 4);
+    wait_until_scrubs(2, 2000, "the restart");
+    reads_at(extra, env.vif.cycle + 2);
+    while (queue_model.inserts < extra.size() && env.vif.cycle - start_cycle < 4000) next_cycle();
+    scrub_stop("stop with words queued");
+    check(queued_at_release != 0, $sformatf(
+          "collar %0d: the queue was empty when the collar released", collar));
+    scrub_start(rate, 4);
+    wait_until_scrubs(6, 2000, "the start after the release");
+    kinds = queue_model.kinds();
+    check(kinds.substr(0, 5) == "PPPPPP", $sformatf(
+          "collar %0d: scrubs %s after a start that follows a release with words queued", collar,
+          kinds));
+    scrub_stop("start after a release");
   endtask
 endclass
 

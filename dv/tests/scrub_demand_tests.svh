@@ -494,13 +494,15 @@ endclass
 // A FULL QUEUE
 // Five to eight words with correctable errors are read back to back inside the wait after a
 // patrol read, with the rate long enough that every response returns before the engine wants its
-// next word: the first four are queued in read order and the rest dropped. The engine then
-// alternates demand and patrol words, and only the queued words are written back. Then, after a
-// new start, four other words are queued and the test stops at once; after the release and a
-// third start the engine must take patrol words only.
+// next word: the first four are queued in read order and the rest dropped, except a fifth read of
+// a queued word, which is ignored and not counted as a drop. The engine then alternates demand
+// and patrol words, and only the queued words are written back. Then, after a new start, four
+// other words are queued and the test stops at once; after the release and a third start the
+// engine must take patrol words only.
 class amb_test_scrub_demand_drops extends amb_scrub_demand_base;
   virtual task run();
     int unsigned words[$];
+    int unsigned burst_words[$];
     int unsigned extra[$];
     int unsigned count = 5 + $urandom_range(3);
     int unsigned rate = 16;
@@ -522,12 +524,16 @@ class amb_test_scrub_demand_drops extends amb_scrub_demand_base;
     burst = longint'(last_scrub_read) + read_lat + 2;
     check(last_scrub_kind == SCRUB_PATROL && queue_model.queue.size() == 0,
           "the burst does not follow a patrol read with the queue empty");
-    reads_at(words, burst);
+    burst_words = words;
+    burst_words.insert(4, words[$urandom_range(3)]);
+    reads_at(burst_words, burst);
     wait_queue_empty(4000, "the burst");
-    check(queue_model.drops == count - 4 && queue_model.inserts == 4, $sformatf(
-          "collar %0d: %0d inserts and %0d drops of %0d reads, 4 and %0d expected", collar,
-          queue_model.inserts, queue_model.drops, count, count - 4));
-    for (int unsigned k = 0; k < count; k++)
+    check(queue_model.drops == count - 4 && queue_model.inserts == 4 &&
+          queue_model.dup_queued == 1, $sformatf(
+          "collar %0d: %0d inserts, %0d drops and %0d ignored of %0d reads, 4, %0d and 1 expected",
+          collar, queue_model.inserts, queue_model.drops, queue_model.dup_queued, count + 1,
+          count - 4));
+    for (int unsigned k = 0; k <= count; k++)
       check(read_in(burst + k), $sformatf("collar %0d: read %0d of the burst not in cycle %0d",
                                           collar, k, burst + k));
 

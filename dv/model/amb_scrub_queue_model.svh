@@ -45,7 +45,6 @@ class amb_scrub_queue_model;
   int unsigned rate;
 
   // Engine state
-  bit enabled;
   amb_demand_entry_t queue[$];
   amb_demand_entry_t queue_at_start[$];  // the queue at the start of the current cycle
   int unsigned patrol;  // next patrol word
@@ -123,7 +122,6 @@ class amb_scrub_queue_model;
   // CONTROL
   // The core reset clears the queue, the counts and the engine
   function void reset();
-    enabled = 1'b0;
     clear_engine();
     clear_counts();
     mismatches.delete();
@@ -131,15 +129,9 @@ class amb_scrub_queue_model;
 
   function void start(longint at, int unsigned rate);
     this.rate = rate;
-    enabled = 1'b1;
     clear_engine();
     clear_counts();
     want_earliest = at;
-  endfunction
-
-  // ONLINE_STOP takes no new word; the word being scrubbed finishes
-  function void stop();
-    enabled = 1'b0;
   endfunction
 
   // Once the collar has released the port the queue is emptied

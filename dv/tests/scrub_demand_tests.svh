@@ -257,7 +257,6 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
     int unsigned writebacks;
     int unsigned demands;
     int unsigned drops;
-    queue_model.stop();
     online_stop();
     repeat (4) next_cycle();
     watching = 1'b0;

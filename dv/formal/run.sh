@@ -136,7 +136,7 @@ online_sva() {
   sva_run "online_lat${latency}_dual$dual" tb_amb_online_sva -GLATENCY="$latency" -GDUAL="$dual" \
     -GSEED="$seed" "$rtl/pkg/amb_pkg.sv" "$rtl/collar/amb_addr_scramble.sv" \
     "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_repair_steer.sv" \
-    "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv" \
+    "$rtl/collar/amb_scrub.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv" \
     "$rtl/collar/amb_collar_port.sv" \
     "$here/online/amb_online_shell.sv" "$here/online/amb_online_check.sv" \
     "$here/online/tb_amb_online_sva.sv"

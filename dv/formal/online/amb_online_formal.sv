@@ -36,15 +36,18 @@ module amb_online_formal
 
   // The shell is elaborated on its own with the same parameters, so it is named bare here.
   amb_online_shell dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .online     (online),
-      .func_req   (func_req),
-      .func_rsp   (func_rsp),
-      .mem_req    (mem_req),
-      .mem_rsp    (mem_rsp),
-      .online_busy(online_busy),
-      .online_err (online_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .online       (online),
+      .func_req     (func_req),
+      .func_rsp     (func_rsp),
+      .mem_req      (mem_req),
+      .mem_rsp      (mem_rsp),
+      .online_busy  (online_busy),
+      .online_err   (online_err),
+      .scrub_writes (),
+      .scrub_demands(),
+      .scrub_drops  ()
   );
 
   // MACRO

@@ -4,25 +4,31 @@ module amb_online_shell
 #(
     parameter int unsigned LATENCY = 1,
     parameter bit          DUAL    = 1'b0,
-    parameter bit          ECC     = 1'b0
+    parameter bit          ECC     = 1'b0,
+    parameter int unsigned LANES   = 1,     // 16-bit lanes with ECC
+    parameter bit          WHOLE   = 1'b0   // macro without write mask
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  amb_online_ctl_t online,
-    input  amb_func_req_t   func_req,
-    output amb_func_rsp_t   func_rsp,
-    output amb_mem_req_t    mem_req,
-    input  amb_mem_rsp_t    mem_rsp,
-    output logic            online_busy,
-    output logic            online_err
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  amb_online_ctl_t        online,
+    input  amb_func_req_t          func_req,
+    output amb_func_rsp_t          func_rsp,
+    output amb_mem_req_t           mem_req,
+    input  amb_mem_rsp_t           mem_rsp,
+    output logic                   online_busy,
+    output logic                   online_err,
+    output logic            [15:0] scrub_writes,
+    output logic            [15:0] scrub_demands,
+    output logic            [15:0] scrub_drops
 );
 
   // 64 words of 16 data bits, two byte enables, no spares and no scramble. With ECC the word is
-  // one 16-bit lane of 22 stored bits.
+  // LANES 16-bit lanes of 22 stored bits each.
   localparam amb_shape_t Plain = make_shape(
-      64, ECC ? 22 : 16, DUAL ? PORT_1R1W : PORT_SP, 1, LATENCY, 0, 0, 0, BIRA_NONE, 0
+      64, ECC ? 22 * LANES : 16, DUAL ? PORT_1R1W : PORT_SP, 1, LATENCY, 0, 0, 0, BIRA_NONE, 0
   );
-  localparam amb_shape_t Shape = ECC ? with_ecc(Plain, ECC_D16) : Plain;
+  localparam amb_shape_t Masked = ECC ? with_ecc(Plain, ECC_D16) : Plain;
+  localparam amb_shape_t Shape = WHOLE ? with_whole_word(Masked) : Masked;
 
   amb_mem_req_t                      spare_req;
   logic                              test_busy;
@@ -75,6 +81,9 @@ module amb_online_shell
       .online_err_addr (online_err_addr),
       .online_misr_exp (online_misr_exp),
       .online_misr_obs (online_misr_obs),
+      .scrub_writes    (scrub_writes),
+      .scrub_demands   (scrub_demands),
+      .scrub_drops     (scrub_drops),
       .inject          ('0),
       .inject_armed    (1'b0),
       .inject_taken    (),

@@ -35,15 +35,18 @@ module tb_amb_online_sva;
       .LATENCY(LATENCY),
       .DUAL   (DUAL)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .online     (online),
-      .func_req   (func_req),
-      .func_rsp   (func_rsp),
-      .mem_req    (mem_req),
-      .mem_rsp    (mem_rsp),
-      .online_busy(online_busy),
-      .online_err (online_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .online       (online),
+      .func_req     (func_req),
+      .func_rsp     (func_rsp),
+      .mem_req      (mem_req),
+      .mem_rsp      (mem_rsp),
+      .online_busy  (online_busy),
+      .online_err   (online_err),
+      .scrub_writes (),
+      .scrub_demands(),
+      .scrub_drops  ()
   );
 
   amb_online_check #(

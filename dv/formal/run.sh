@@ -141,6 +141,17 @@ online_sva() {
     "$here/online/amb_online_shell.sv" "$here/online/amb_online_check.sv" \
     "$here/online/tb_amb_online_sva.sv"
 }
+scrub_sva() {
+  local latency=$1 dual=$2 whole=$3 seed=$4
+  sva_run "scrub_lat${latency}_dual${dual}_whole$whole" tb_amb_scrub_sva -GLATENCY="$latency" \
+    -GDUAL="$dual" -GWHOLE="$whole" -GSEED="$seed" "$rtl/pkg/amb_ecc_pkg.sv" "$rtl/pkg/amb_pkg.sv" \
+    "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_word_cam.sv" \
+    "$rtl/collar/amb_repair_steer.sv" "$rtl/collar/amb_ecc_enc.sv" "$rtl/collar/amb_ecc_dec.sv" \
+    "$rtl/collar/amb_scrub.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv" \
+    "$rtl/collar/amb_collar_port.sv" \
+    "$here/online/amb_online_shell.sv" "$here/online/amb_scrub_check.sv" \
+    "$here/online/tb_amb_scrub_sva.sv"
+}
 ecc_sva() {
   local width=$1 lanes=$2 seed=$3
   sva_run "ecc_d${width}_l$lanes" tb_amb_ecc -GWIDTH="$width" -GLANES="$lanes" -GSEED="$seed" \
@@ -152,6 +163,9 @@ for config in "3 4 1" "2 4 2" "16 8 3"; do
 done
 for config in "1 0 1" "2 0 2" "1 1 3" "2 1 4"; do
   items+=("online_sva $config")
+done
+for config in "1 0 0 11" "2 0 0 12" "1 1 0 13" "2 0 1 14"; do
+  items+=("scrub_sva $config")
 done
 for config in "128 2 5" "64 2 6" "32 2 7" "16 2 8"; do
   items+=("ecc_sva $config")

@@ -869,6 +869,118 @@ module amb_cover_ecc (
 
 endmodule
 
+// SCRUB MODE, WRITE-BACKS AND DEMAND QUEUE
+module amb_cover_scrub (
+    input logic clk,
+    input logic rst_n,
+    input logic whole,          // whole-word shape
+    input logic start,          // online enable rise
+    input logic scrub,          // scrub mode selected
+    input logic read_ret,       // scrub read data at the save register
+    input logic corrected,      // some lane of it corrected
+    input logic uncorrectable,
+    input logic kept,           // a corrected lane not written since the read
+    input logic written,        // a lane written since the read
+    input logic wb_go,
+    input logic wb_pending,
+    input logic wb_emptied,     // no write-back lane left after this cycle's functional write
+    input logic take,           // corrected response in scrub mode
+    input logic queued,         // its address already in the queue
+    input logic scrubbing,      // its address is the word being scrubbed
+    input logic full,
+    input logic choose,
+    input logic demand_ready,   // an address queued or arriving for the choice
+    input logic last_demand     // the previous word came from the queue
+);
+
+  localparam logic [2:0] WbWritten = 3'd0;
+  localparam logic [2:0] WbDropped = 3'd1;
+  localparam logic [2:0] WbNone = 3'd2;
+  localparam logic [2:0] WbRefusedUe = 3'd3;
+  localparam logic [2:0] WbRefusedWrite = 3'd4;
+  localparam logic [2:0] WbPending = 3'd7;
+
+  localparam logic [1:0] DemandInserted = 2'd0;
+  localparam logic [1:0] DemandQueued = 2'd1;
+  localparam logic [1:0] DemandScrubbing = 2'd2;
+  localparam logic [1:0] DemandDropped = 2'd3;
+
+  covergroup amb_scrub_start_cg with function sample (
+      bit is_scrub
+  );
+    mode_cp: coverpoint is_scrub {bins transparent = {1'b0}; bins scrub = {1'b1};}
+  endgroup
+
+  covergroup amb_scrub_wb_cg with function sample (
+      logic [2:0] kind
+  );
+    kind_cp: coverpoint kind {
+      bins written = {WbWritten};
+      bins dropped = {WbDropped};
+      bins none = {WbNone};
+      bins refused_ue = {WbRefusedUe};
+      bins refused_write = {WbRefusedWrite};
+    }
+  endgroup
+
+  covergroup amb_scrub_demand_cg with function sample (
+      logic [1:0] outcome
+  );
+    outcome_cp: coverpoint outcome {
+      bins inserted = {DemandInserted};
+      bins queued = {DemandQueued};
+      bins scrubbing = {DemandScrubbing};
+      bins dropped = {DemandDropped};
+    }
+  endgroup
+
+  covergroup amb_scrub_choice_cg with function sample (
+      bit after_demand
+  );
+    choice_cp: coverpoint after_demand {
+      bins demand_after_patrol = {1'b0};
+      bins patrol_after_demand = {1'b1};
+    }
+  endgroup
+
+  amb_scrub_start_cg start_cover = new;
+  amb_scrub_wb_cg wb_cover = new;
+  amb_scrub_demand_cg demand_cover = new;
+  amb_scrub_choice_cg choice_cover = new;
+
+  // How a word scrub that reached its write-back decision ended, or WbPending while it waits
+  logic [2:0] wb_kind;
+  logic [1:0] demand_outcome;
+
+  always_comb begin
+    wb_kind = WbPending;
+    if (wb_go) begin
+      wb_kind = WbWritten;
+    end else if (read_ret) begin
+      if (!corrected) wb_kind = WbNone;
+      else if (whole && uncorrectable) wb_kind = WbRefusedUe;
+      else if (whole && written) wb_kind = WbRefusedWrite;
+      else if (!whole && !kept) wb_kind = WbDropped;
+    end else if (wb_pending && wb_emptied) begin
+      wb_kind = whole ? WbRefusedWrite : WbDropped;
+    end
+  end
+
+  assign demand_outcome = queued ? DemandQueued : scrubbing ? DemandScrubbing :
+      full ? DemandDropped : DemandInserted;
+
+  // A choice with an address queued takes the head after a patrol word, else the patrol.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (start) start_cover.sample(scrub);
+      if (wb_kind != WbPending) wb_cover.sample(wb_kind);
+      if (take) demand_cover.sample(demand_outcome);
+      if (choose && demand_ready) choice_cover.sample(last_demand);
+    end
+  end
+
+endmodule
+
 // BINDINGS
 bind amb_apb_regs amb_cover_access u_cover_access (
     .clk(clk),
@@ -1024,4 +1136,27 @@ bind amb_ecc_report amb_cover_ecc u_cover_ecc (
     .armed(arm_set),
     .taken(inject_taken),
     .ce_reached(ce_reached)
+);
+
+bind amb_scrub amb_cover_scrub u_cover_scrub (
+    .clk(clk),
+    .rst_n(rst_n),
+    .whole(Whole),
+    .start(start),
+    .scrub(active),
+    .read_ret(read_ret),
+    .corrected(ret_ce != '0),
+    .uncorrectable(ret_ue != '0),
+    .kept((ret_ce & ~written_d) != '0),
+    .written(written_d != '0),
+    .wb_go(wb_go),
+    .wb_pending(wb_pending),
+    .wb_emptied(wb_left == '0),
+    .take(take),
+    .queued(match != '0),
+    .scrubbing(scrubbing && (rsp_addr == word_addr)),
+    .full(valid_q[Entries-1]),
+    .choose(choose),
+    .demand_ready(head_kept || head_new),
+    .last_demand(demand_q)
 );

@@ -165,14 +165,15 @@ module tb_amb_online_sva;
       repeat (2) @(posedge clk);
       @(negedge clk);
       rst_n = 1'b1;
+      // Controls change between clock edges, so that no flop and assertion see them differently
       for (int unsigned cycle = 0; cycle < 2000; cycle++) begin
-        @(posedge clk);
+        @(negedge clk);
         if ($urandom_range(999) < 3) online.enable = !online.enable;
       end
       // Stop the test and wait for the held word to be restored
       online.enable = 1'b0;
       busy_pct = 0;
-      repeat (40) @(posedge clk);
+      repeat (40) @(negedge clk);
     end
     if (held_reads < EPISODES || held_writes < EPISODES || waits == 0 || word_tests < EPISODES) begin
       $display(

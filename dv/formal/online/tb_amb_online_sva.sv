@@ -35,15 +35,18 @@ module tb_amb_online_sva;
       .LATENCY(LATENCY),
       .DUAL   (DUAL)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .online     (online),
-      .func_req   (func_req),
-      .func_rsp   (func_rsp),
-      .mem_req    (mem_req),
-      .mem_rsp    (mem_rsp),
-      .online_busy(online_busy),
-      .online_err (online_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .online       (online),
+      .func_req     (func_req),
+      .func_rsp     (func_rsp),
+      .mem_req      (mem_req),
+      .mem_rsp      (mem_rsp),
+      .online_busy  (online_busy),
+      .online_err   (online_err),
+      .scrub_writes (),
+      .scrub_demands(),
+      .scrub_drops  ()
   );
 
   amb_online_check #(
@@ -162,14 +165,15 @@ module tb_amb_online_sva;
       repeat (2) @(posedge clk);
       @(negedge clk);
       rst_n = 1'b1;
+      // Controls change between clock edges, so that no flop and assertion see them differently
       for (int unsigned cycle = 0; cycle < 2000; cycle++) begin
-        @(posedge clk);
+        @(negedge clk);
         if ($urandom_range(999) < 3) online.enable = !online.enable;
       end
       // Stop the test and wait for the held word to be restored
       online.enable = 1'b0;
       busy_pct = 0;
-      repeat (40) @(posedge clk);
+      repeat (40) @(negedge clk);
     end
     if (held_reads < EPISODES || held_writes < EPISODES || waits == 0 || word_tests < EPISODES) begin
       $display(

@@ -74,6 +74,14 @@ The model (``dv/model``) is a package of classes:
   parity-check columns from the same generated table as the RTL (``rtl/pkg/amb_ecc_pkg.sv``), which
   the interface specification prints and which is part of it. Its encoder, decoder and record rules
   are its own code, written from the specification.
+* ``amb_scrub_model`` predicts a collar's stored codewords under scrubbing: from the words found at
+  ONLINE_START, the functional writes in order (injections included) and the soft errors and stuck
+  cells placed later, a word scrub corrects the correctable lanes and leaves clean and
+  uncorrectable lanes as stored, with the whole-word rule. It also gives a functional read before
+  and after a scrub, and the pass time. ``amb_scrub_queue_model`` is one collar's demand queue and
+  word choice, fed cycle by cycle with the corrected responses, scrub reads and write-backs that
+  the testbench sees at the ports. It checks the word of every scrub read and the lanes of every
+  write-back, and predicts the demand, drop and write-back counts.
 
 The repair-rate target has its own independent implementation in Python (``dv/ra``): an exhaustive
 allocator, a checker of a repair signature against a fault map, and a generator of clustered and
@@ -197,6 +205,17 @@ Test                                             What it checks
 ``ecc_bist_checkbit`` (builds 0, 6)              check-bit faults found by March C- in raw and repaired mode, repair of a check-bit IO, no ECC error from test reads
 ``ecc_regs`` (builds 0, 6)                       ECC register resets, strobes and error answers, window words 48 to 54, SHAPE1 ECC field, interrupt bits 6 and 7, access through the TAP
 ``ecc_lane_writes`` (builds 0, 6)                every lane mask, none and all included, on macro words of every ECC collar with an injection armed in the top lane, on the word the online test holds, on a CAM word and on the words of a row moved to a spare row: readback, flags, records and stored codewords against the model
+``scrub_pass_time`` (builds 0, 6)                scrub reads of every ECC collar exactly ``read_lat + 2 + rate`` apart at rate 0 and above, write-backs in their slot with the corrected lanes, pass time equal to the specification's with and without write-backs, counts and online snapshot
+``scrub_patrol`` (builds 0, 6)                   scrubbing at rate 0 under 90% traffic with soft errors, stuck cells and injections in data and check bits: stored bits against the model after a pass, every read and flag, waits at most 2 cycles, counts, records and interrupts
+``scrub_write_cycles`` (builds 0, 6)             a functional write to the scrubbed word in each cycle of its scrub and of a delayed write-back, SP latency 1 and 2 and 1R1W: stored word and SCRUB_WRITEBACKS (DR-24)
+``scrub_whole_word`` (build 6)                   whole-word two-lane collar: corrected and uncorrectable lanes left as stored, corrected words written back whole unless written since the read (DR-26)
+``scrub_reset`` (builds 0, 6)                    core reset between a functional write to the scrubbed word and its write-back, access in the first cycle after it: no write lost, counts cleared (DR-27)
+``scrub_interrupt`` (builds 0, 6)                many corrected scrub events, then an uncorrectable one raises INT_ONLINE_ERR, once per start (DR-25)
+``scrub_start_rules`` (builds 0, 6)              scrub start with a collar without ECC rejected from both masters, mode changes by stop and start, stop with a write-back pending
+``scrub_demand_first`` (builds 0, 6)             a demand scrub removes an error ahead of the patrol, counts exact
+``scrub_demand_dups`` (builds 0, 6)              reads of a queued word and of the word being scrubbed not queued, reads returning after the scrub queued again, demand counts exact (DR-28)
+``scrub_demand_drops`` (builds 0, 6)             a full queue's drops counted, FIFO order, demand and patrol alternating, queue emptied by a stop
+``scrub_stuck_loop`` (builds 0, 6)               a stuck cell read every other cycle: every pass within twice the pass time plus one cycle per functional read (DR-23)
 ``cover_commands``                               every command from the TAP taken and rejected, TAP ABORT, APB commands at every offset around a TAP one, W1C during drops
 ``cover_orders``                                 every order up and down, complement row-fast and column-fast, raw and repaired, every collar
 ``cover_analysis``                               scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)
@@ -227,7 +246,7 @@ Bench                    What it checks
 ``tb_amb_bira``          directed maps (DR-05, DR-12, DR-14, must-repair, overflow, WORD) and random maps
 ``tb_bira_mc``           2,000 maps per spare configuration and scheme against the exhaustive allocator
 ``tb_amb_repair``        chain, load, corrupt images, reset mid-load, program round trip, read-back failures, steering
-``tb_amb_online``        transparent test under 90% traffic, every offset of the window, DR-13, stops
+``tb_amb_online``        transparent test under 90% traffic, every offset of the window, DR-13, stops, and scrubbing on four ECC shapes (word and pass time, functional accesses in each cycle of a word scrub, whole-word lanes, demand queue, a stuck cell read in a loop, stop with a write-back pending, random traffic with soft errors)
 ``tb_amb_online_ctrl``   the hub's online controller
 ``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model
 ``dv/unit/ecc``          encoder and decoder of every lane width, two lanes, against the checker of the ECC proofs (columns from the table): every single position, every double pair and the full inversion, as SVA
@@ -432,6 +451,14 @@ branches that the other tests leave unhit on the default build, and ``cover.list
        ``amb_ecc_threshold_cg.threshold_cp``
      - a capture with and without an error in its cycle, an injection armed and taken, and the
        corrected count reaching ECC_CE_THRESHOLD
+   * - Scrub
+     - ``amb_scrub_start_cg.mode_cp``, ``amb_scrub_wb_cg.kind_cp``,
+       ``amb_scrub_demand_cg.outcome_cp``, ``amb_scrub_choice_cg.choice_cp``
+     - the mode at each start (transparent, scrub), how a word scrub ends (written back, write-back
+       dropped by a functional write, nothing to write, and on a whole-word collar refused for an
+       uncorrectable lane or a write, excluded on the default build, which has none), a corrected
+       response inserted, already queued, for the word being scrubbed and dropped, and a demand
+       word after a patrol word and a patrol word after a demand word
 
 Targets and how they are measured
 ---------------------------------
@@ -562,6 +589,19 @@ proof states its depth, and an undecided proof counts as a failure.
 * Online port on an ECC collar (a 22-bit word that starts as a codeword), SP and 1R1W: the same
   wait, read and restore properties, the read and restore ones bounded at depth 10 because the
   PDR engine did not converge on them.
+* Scrub mode of the online port, on ECC shapes of two 16-bit lanes (SP latency 1 and 2, 1R1W
+  latency 1) and a whole-word two-lane shape: the engine writes only lanes that the scrub read
+  corrected and that no functional write has touched since (on the whole-word shape only a word
+  with a corrected lane, no uncorrectable lane and no write since the read), every accepted
+  functional write reaches the macro in its cycle with its codeword and lane mask, and the wait
+  bound, all unbounded. The data proof, bounded at depth 10 on SP latency 2, 1R1W and the
+  whole-word shape, shows that each lane ends as its expected codeword (the functional writes in
+  order) plus only its own stored error bits, so a corrected lane loses its error and an
+  uncorrectable lane's stored bits never change. Stored lanes start with 0, 1 or 2 bit errors, and
+  misreads and upsets are at most one bit per lane. Each lane's data is all zeros or all ones in
+  the data proof, because with free data bits the bounded check did not finish depth 10 in 400 s.
+  The ECC code proofs cover every data value, and the port proofs use free data. Cover tasks show a
+  write-back, a dropped write-back and a demand scrub within 10 steps.
 
 Results and depths are in the README's measured results.
 

@@ -1,12 +1,12 @@
 [gold]
 # Collar 4 of the default build: 39 stored bits, one 32-bit ECC lane as merge granule
-read_slang --ignore-assertions --top amb_transparent -G SHAPE=amb_pkg::amb_build(0).shape[4] @GOLD@/rtl/pkg/amb_pkg.sv @GOLD@/rtl/collar/amb_transparent.sv
+read_slang --ignore-assertions --top amb_transparent -G SHAPE=amb_pkg::amb_build(0).shape[4] @GOLD@/rtl/pkg/amb_pkg.sv @GOLD@/rtl/collar/amb_scrub.sv @GOLD@/rtl/collar/amb_transparent.sv
 prep -top amb_transparent
 memory_map
 opt_clean
 
 [gate]
-read_slang --ignore-assertions --top amb_transparent -G SHAPE=amb_pkg::amb_build(0).shape[4] @GATE@/rtl/pkg/amb_pkg.sv @GATE@/rtl/collar/amb_transparent.sv
+read_slang --ignore-assertions --top amb_transparent -G SHAPE=amb_pkg::amb_build(0).shape[4] @GATE@/rtl/pkg/amb_pkg.sv @GATE@/rtl/collar/amb_scrub.sv @GATE@/rtl/collar/amb_transparent.sv
 prep -top amb_transparent
 memory_map
 opt_clean

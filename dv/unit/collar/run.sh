@@ -14,7 +14,7 @@ benches=${BENCHES:-tb_amb_collar_port tb_amb_collar}
 port_sources=(
   "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_repair_steer.sv"
   "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_ecc_enc.sv" "$rtl/collar/amb_ecc_dec.sv"
-  "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv"
+  "$rtl/collar/amb_scrub.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv"
   "$rtl/collar/amb_collar_port.sv"
   "$rtl/collar/amb_compare.sv" "$here/amb_ecc_ref_pkg.sv"
   "$rtl/collar/amb_fail_capture.sv" "$here/amb_collar_tb_sram.sv"

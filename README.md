@@ -2,7 +2,7 @@
 
 Algedi-MBIST is a memory built-in self-test and self-repair subsystem for up to 64 embedded SRAM
 instances, written in SystemVerilog. Release 1.0 is the block without ECC, and this version adds
-ECC-protected memories. One hub carries the IEEE 1149.1 TAP, an APB4 slave with
+ECC-protected memories and in-field scrubbing of them. One hub carries the IEEE 1149.1 TAP, an APB4 slave with
 an interrupt, the scheduler, the microcoded March sequencers, the failure FIFO, the repair chain
 and fuse controller, and the online test controller. One collar per SRAM sits between the
 functional logic and the macro. It runs the test at one access per cycle over its own address
@@ -29,7 +29,8 @@ decodes functional reads and keeps error records.
 
 ## Features
 
-Release 1.0 has the following features, and ECC-protected memories are added after them.
+Release 1.0 has the following features, and ECC-protected memories and scrubbing are added after
+them.
 
 - TAP with IDCODE, BYPASS, a status register and a register access data register (start bit,
   polling, reject while an access is outstanding), behind a four-phase TCK-to-core handshake.
@@ -74,6 +75,15 @@ Release 1.0 has the following features, and ECC-protected memories are added aft
   functional and online reads, read through a snapshot that a capture command takes and clears in
   one cycle, the ECC_UE and ECC_CE interrupts with a corrected-count threshold, a valid bit per
   collar in the hub, and a one-shot error injection of one or two stored bits.
+- In-field scrubbing, the online engine's second mode (ONLINE_CTRL bit 24), on ECC collars only: a
+  patrol of every word with one read through the decoder and a write-back of exactly the lanes it
+  corrected, less any lane a functional write has written since the read (a whole-word collar
+  writes a word back only with a corrected lane, no uncorrectable lane and no write since). No
+  functional write is ever held off the macro, so a core reset during a scrub loses nothing. A
+  demand queue of four addresses per collar takes functional reads that returned a corrected lane,
+  without duplicates, alternating with the patrol. Uncorrectable scrub reads raise the online error
+  interrupt, and the collar window counts write-backs, demand scrubs and drops. A pass takes
+  `depth x (read_lat + 2 + rate)` cycles without traffic.
 
 ## Repository
 
@@ -86,7 +96,7 @@ Release 1.0 has the following features, and ECC-protected memories are added aft
 | `dv/` | testbench, reference model, unit testbenches, test lists (`dv/tests/cases/`) |
 | `dv/mem/` | SRAM and fuse models, and our models of the platform macros |
 | `dv/ra/` | exhaustive repair allocator and fault map generator (Python, NumPy) |
-| `dv/formal/` | SymbiYosys proofs of the failure FIFO, the online port and the ECC code, and their SVA twins |
+| `dv/formal/` | SymbiYosys proofs of the failure FIFO, the online port (transparent test and scrub) and the ECC code, and their SVA twins |
 | `dv/coverage/` | coverage build, exclusions with reasons, cover points |
 | `dv/mutants/` | mutant table, draw and run scripts, eqy proofs of the equivalent mutants |
 | `dv/gates/` | gate-level reset bench for Icarus |

@@ -205,6 +205,9 @@ Figures come from the named make target on an 8-core machine.
 | Element turnaround | 0 idle cycles on every collar of the key-on, at most 4 after a width-15 LFSR element | at most 6 | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
 | Repair rate, ESP and RM, per spare configuration | lowest 97.47% (ESP, 3 spare rows and 3 spare IOs), 98.50% and 98.59% at 4 and 4, 0 false claims over 36,000 maps | at least 97%, no false claim | `make test` (`tb_bira_mc`) |
 | Functional wait under online test, 90% traffic, highest rate | 2 cycles worst on every collar of builds 0 and 6 (ECC collars included), no read wrong, every word as found | at most 2, no corruption | `make test` (`online_intrusion`, `tb_amb_online`) |
+| Functional wait while scrubbing, 90% traffic, rate 0 | 1 cycle worst on every ECC collar of builds 0 and 6, no read wrong, every correctable soft error gone after a pass, uncorrectable words bit-exact | at most 2, no corruption | `make test` (`scrub_patrol`) |
+| Scrub pass time at rate 0, no traffic, default build | 16,384, 16,384, 6,144, 4,096 and 3,072 cycles on collars 0, 1, 4, 6 and 7, equal to the specification's `depth x (read_lat + 2 + rate)`, with and without write-backs (at rate 1: 20,480, 20,480, 8,192, 5,120 and 4,096) | the specification's figure | `make test` (`scrub_pass_time`) |
+| Scrub pass with a stuck cell read every other cycle | 8,192 cycles on collar 7 of build 0 against a bound of 10,240 (twice the pass time plus one cycle per functional read) | within that bound | `make test` (`scrub_stuck_loop`) |
 | Power-up repair load, default build, every spare in use | 841 cycles (701-bit chain, 81 records, fuse read latency 4) | at most 4,096 | `make test` (`fuse_load_applied`, `tb_amb_repair`) |
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records) | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
@@ -215,6 +218,7 @@ Figures come from the named make target on an 8-core machine.
 | Synthesis and timing, default build with ECC | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +731.2 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 66,079 cells, 9,260 um2, setup +178.67 ps (the functional request's combinational path to the macro request, between the 30% input and output budgets) | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +676.6 ps at WC on the same path (128 register bits). The collar alone: 66,996 cells, 9,522 um2, setup +255.94 ps, its worst path from the byte enables to the spare-row macro's write mask. Before each write-mask bit took its own byte enable, one lane enable drove all 274 mask bits of both macro requests and setup failed by -62.91 ps | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
+| ECC collar with scrubbing (collar 0 of the default build, synthesized alone) | 66,977 cells, 9,397 um2 (66,079 and 9,260 before scrubbing). Setup at WC +194.09 ps (the functional request's path to the macro request, between the 30% input and output budgets), the collar's port logic +366.14 ps, its online engine +809.74 ps, ECC decoder path +718.0 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
 
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and

@@ -218,7 +218,7 @@ Figures come from the named make target on an 8-core machine.
 | Synthesis and timing, default build with ECC | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +731.2 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 66,079 cells, 9,260 um2, setup +178.67 ps (the functional request's combinational path to the macro request, between the 30% input and output budgets) | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +676.6 ps at WC on the same path (128 register bits). The collar alone: 66,996 cells, 9,522 um2, setup +255.94 ps, its worst path from the byte enables to the spare-row macro's write mask. Before each write-mask bit took its own byte enable, one lane enable drove all 274 mask bits of both macro requests and setup failed by -62.91 ps | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
-| ECC collar with scrubbing (collar 0 of the default build, synthesized alone) | 66,977 cells, 9,397 um2 (66,079 and 9,260 before scrubbing). Setup at WC +194.09 ps (the functional request's path to the macro request, between the 30% input and output budgets), the collar's port logic +366.14 ps, its online engine +809.74 ps, ECC decoder path +718.0 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
+| ECC collar with scrubbing (collar 0 of the default build, synthesized alone) | 66,977 cells, 9,397 um2 (66,079 and 9,260 before scrubbing). Setup at WC +194.09 ps (the functional request's path to the macro request, between the 30% input and output budgets), endpoints in the port (with the online engine and amb_scrub) +366.14 ps, ECC decoder path +718.0 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
 
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and

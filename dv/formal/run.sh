@@ -138,8 +138,8 @@ online_sva() {
     "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_repair_steer.sv" \
     "$rtl/collar/amb_scrub.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv" \
     "$rtl/collar/amb_collar_port.sv" \
-    "$here/online/amb_online_shell.sv" "$here/online/amb_online_check.sv" \
-    "$here/online/tb_amb_online_sva.sv"
+    "$here/online/amb_online_shell.sv" "$here/online/amb_online_wait.sv" \
+    "$here/online/amb_online_check.sv" "$here/online/tb_amb_online_sva.sv"
 }
 scrub_sva() {
   local latency=$1 dual=$2 whole=$3 seed=$4
@@ -149,7 +149,8 @@ scrub_sva() {
     "$rtl/collar/amb_repair_steer.sv" "$rtl/collar/amb_ecc_enc.sv" "$rtl/collar/amb_ecc_dec.sv" \
     "$rtl/collar/amb_scrub.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv" \
     "$rtl/collar/amb_collar_port.sv" \
-    "$here/online/amb_online_shell.sv" "$here/online/amb_scrub_check.sv" \
+    "$here/online/amb_online_shell.sv" "$here/online/amb_scrub_code_pkg.sv" \
+    "$here/online/amb_online_wait.sv" "$here/online/amb_scrub_check.sv" \
     "$here/online/tb_amb_scrub_sva.sv"
 }
 ecc_sva() {

@@ -83,32 +83,18 @@ module amb_online_check
   end
 
   // FUNCTIONAL WAIT
-  // Cycles a presented request has waited, counted from the first cycle the port may be open
-  logic       open_q;
   logic [1:0] rd_wait_q;
   logic [1:0] wr_wait_q;
 
-  assign port_open = open_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q    <= 1'b0;
-      rd_wait_q <= '0;
-      wr_wait_q <= '0;
-    end else begin
-      open_q <= 1'b1;
-      if (open_q && func_req.rd_valid && !func_rsp.rd_ready) begin
-        rd_wait_q <= (rd_wait_q == 2'd3) ? 2'd3 : rd_wait_q + 2'd1;
-      end else begin
-        rd_wait_q <= '0;
-      end
-      if (open_q && func_req.wr_valid && !func_rsp.wr_ready) begin
-        wr_wait_q <= (wr_wait_q == 2'd3) ? 2'd3 : wr_wait_q + 2'd1;
-      end else begin
-        wr_wait_q <= '0;
-      end
-    end
-  end
+  amb_online_wait u_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .func_req (func_req),
+      .func_rsp (func_rsp),
+      .port_open(port_open),
+      .rd_wait  (rd_wait_q),
+      .wr_wait  (wr_wait_q)
+  );
 
   // A functional write reached the tracked word while the macro held something else there
   logic merged_q;

@@ -92,55 +92,22 @@ module amb_online_formal
   );
 
   // ENVIRONMENT
-  // Reset in the first cycle only. Rate, threshold and the tracked address hold. A functional
-  // request stays presented, unchanged, until it is taken, and an SP port never sees a read and a
-  // write together. Rate and threshold are kept small so that windows come within the depth.
-  logic                      started = 1'b0;
-  logic                      rd_held;
-  logic                      wr_held;
-  amb_func_req_t             func_req_q;
-  logic          [     15:0] rate_q;
-  logic          [      7:0] threshold_q;
-  logic          [AddrW-1:0] track_addr_q;
+  logic started;
 
-  always @(posedge clk) begin
-    started      <= 1'b1;
-    rd_held      <= func_req.rd_valid && !func_rsp.rd_ready;
-    wr_held      <= func_req.wr_valid && !func_rsp.wr_ready;
-    func_req_q   <= func_req;
-    rate_q       <= online_rate;
-    threshold_q  <= online_threshold;
-    track_addr_q <= track_addr;
-  end
-
-  always @(*) begin
-    if (!started) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-      assume (online_rate == rate_q);
-      assume (online_threshold == threshold_q);
-      assume (track_addr == track_addr_q);
-      if (rd_held) begin
-        assume (func_req.rd_valid);
-        assume (func_req.rd_addr == func_req_q.rd_addr);
-      end
-      if (wr_held) begin
-        assume (func_req.wr_valid);
-        assume (func_req.wr_addr == func_req_q.wr_addr);
-        assume (func_req.wr_data == func_req_q.wr_data);
-        assume (func_req.wr_be == func_req_q.wr_be);
-      end
-    end
-    assume (online_rate <= 16'd2);
-    assume (online_threshold <= 8'd3);
-    assume (func_req.rd_addr < 16'(1 << AddrW));
-    assume (func_req.wr_addr < 16'(1 << AddrW));
-    assume (func_req.wr_data < 144'(1 << DataW));
-    assume (func_req.wr_be < 18'(4));
-    if (ECC) assume (func_req.wr_be[0] == func_req.wr_be[1]);
-    if (!DUAL) assume (!(func_req.rd_valid && func_req.wr_valid));
-  end
+  amb_online_env #(
+      .DATA_W(DataW),
+      .DUAL  (DUAL),
+      .LANES (ECC)
+  ) u_env (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .online_rate     (online_rate),
+      .online_threshold(online_threshold),
+      .func_req        (func_req),
+      .func_rsp        (func_rsp),
+      .track_addr      (track_addr),
+      .started         (started)
+  );
 
   // With ECC the tracked word starts as a codeword, as software or the key-on test leaves it.
   if (ECC) begin : g_codeword

@@ -1,13 +1,13 @@
 // Checker of the scrub write-back lanes, undiverted functional writes, word data and the wait bound in scrub mode.
 module amb_scrub_check
   import amb_pkg::*;
+  import amb_scrub_code_pkg::*;
 #(
     parameter int unsigned LATENCY = 1,
     parameter bit WHOLE = 1'b0,  // macro without write mask
     localparam int unsigned Lanes = 2,
-    localparam int unsigned LaneD = 16,
-    localparam int unsigned LaneK = 6,
-    localparam int unsigned LaneN = LaneD + LaneK,
+    localparam int unsigned LaneD = LANE_D,
+    localparam int unsigned LaneN = LANE_N,
     localparam int unsigned DataW = Lanes * LaneD,
     localparam int unsigned StoredW = Lanes * LaneN,
     localparam int unsigned AddrW = 6
@@ -32,44 +32,6 @@ module amb_scrub_check
     output logic          [  Lanes-1:0] lane_bad,
     output logic                        port_open
 );
-
-  // CODE
-  // Columns of the lane's stored bits from the package table, unit columns for the check bits
-  function automatic logic [LaneK-1:0] column(input int unsigned p);
-    return (p < LaneD) ? amb_ecc_pkg::ECC_H16[p] : LaneK'(1) << (p - LaneD);
-  endfunction
-
-  function automatic logic [LaneK-1:0] syndrome(input logic [LaneN-1:0] lane);
-    logic [LaneK-1:0] value;
-    value = '0;
-    for (int unsigned p = 0; p < LaneN; p++) if (lane[p]) value ^= column(p);
-    return value;
-  endfunction
-
-  function automatic logic [LaneN-1:0] encode(input logic [LaneD-1:0] data);
-    return {syndrome(LaneN'(data)), data};
-  endfunction
-
-  // Stored bit that the syndrome points at, 0 when it points at none
-  function automatic logic [LaneN-1:0] pointed(input logic [LaneN-1:0] lane);
-    logic [LaneN-1:0] bits;
-    logic [LaneK-1:0] value;
-    value = syndrome(lane);
-    for (int unsigned p = 0; p < LaneN; p++) bits[p] = (value == column(p));
-    return bits;
-  endfunction
-
-  function automatic logic lane_ce(input logic [LaneN-1:0] lane);
-    return |pointed(lane);
-  endfunction
-
-  function automatic logic lane_ue(input logic [LaneN-1:0] lane);
-    return (syndrome(lane) != '0) && !lane_ce(lane);
-  endfunction
-
-  function automatic logic [LaneN-1:0] lane_fixed(input logic [LaneN-1:0] lane);
-    return lane ^ pointed(lane);
-  endfunction
 
   function automatic logic [LaneN-1:0] lane_of(input logic [StoredW-1:0] word,
                                                input int unsigned l);
@@ -216,32 +178,18 @@ module amb_scrub_check
   end
 
   // FUNCTIONAL WAIT
-  // Cycles a presented request has waited, counted from the first cycle the port may be open
-  logic       open_port_q;
   logic [1:0] rd_wait_q;
   logic [1:0] wr_wait_q;
 
-  assign port_open = open_port_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_port_q <= 1'b0;
-      rd_wait_q   <= '0;
-      wr_wait_q   <= '0;
-    end else begin
-      open_port_q <= 1'b1;
-      if (open_port_q && func_req.rd_valid && !func_rsp.rd_ready) begin
-        rd_wait_q <= (rd_wait_q == 2'd3) ? 2'd3 : rd_wait_q + 2'd1;
-      end else begin
-        rd_wait_q <= '0;
-      end
-      if (open_port_q && func_req.wr_valid && !func_rsp.wr_ready) begin
-        wr_wait_q <= (wr_wait_q == 2'd3) ? 2'd3 : wr_wait_q + 2'd1;
-      end else begin
-        wr_wait_q <= '0;
-      end
-    end
-  end
+  amb_online_wait u_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .func_req (func_req),
+      .func_rsp (func_rsp),
+      .port_open(port_open),
+      .rd_wait  (rd_wait_q),
+      .wr_wait  (wr_wait_q)
+  );
 
   // COVER EVENTS
   // A scrub read of the tracked word that corrected a lane and left nothing to write back

@@ -1,6 +1,7 @@
 // Random simulation of scrub mode on a two-lane ECC collar port, running the proved properties as concurrent SVA.
 module tb_amb_scrub_sva;
   import amb_pkg::*;
+  import amb_scrub_code_pkg::*;
 
   parameter int unsigned LATENCY = 1;
   parameter bit DUAL = 1'b0;
@@ -9,9 +10,8 @@ module tb_amb_scrub_sva;
   parameter int unsigned EPISODES = 40;
 
   localparam int unsigned Lanes = 2;
-  localparam int unsigned LaneD = 16;
-  localparam int unsigned LaneK = 6;
-  localparam int unsigned LaneN = LaneD + LaneK;
+  localparam int unsigned LaneD = LANE_D;
+  localparam int unsigned LaneN = LANE_N;
   localparam int unsigned StoredW = Lanes * LaneN;
   localparam int unsigned AddrW = 6;
   localparam int unsigned Words = 64;
@@ -89,31 +89,6 @@ module tb_amb_scrub_sva;
       .lane_bad   (lane_bad),
       .port_open  (port_open)
   );
-
-  // CODE
-  function automatic logic [LaneK-1:0] column(input int unsigned p);
-    return (p < LaneD) ? amb_ecc_pkg::ECC_H16[p] : LaneK'(1) << (p - LaneD);
-  endfunction
-
-  function automatic logic [LaneK-1:0] syndrome(input logic [LaneN-1:0] lane);
-    logic [LaneK-1:0] value;
-    value = '0;
-    for (int unsigned p = 0; p < LaneN; p++) if (lane[p]) value ^= column(p);
-    return value;
-  endfunction
-
-  function automatic logic [LaneN-1:0] encode(input logic [LaneD-1:0] data);
-    return {syndrome(LaneN'(data)), data};
-  endfunction
-
-  // Uncorrectable: a nonzero syndrome that is no column
-  function automatic bit lane_ue(input logic [LaneN-1:0] lane);
-    logic [LaneK-1:0] value;
-    value = syndrome(lane);
-    if (value == '0) return 1'b0;
-    for (int unsigned p = 0; p < LaneN; p++) if (value == column(p)) return 1'b0;
-    return 1'b1;
-  endfunction
 
   // MACRO
   // Reads of the word written in the same cycle return the old word. A read misreads one bit of

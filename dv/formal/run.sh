@@ -139,7 +139,8 @@ online_sva() {
     "$rtl/collar/amb_scrub.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv" \
     "$rtl/collar/amb_collar_port.sv" \
     "$here/online/amb_online_shell.sv" "$here/online/amb_online_wait.sv" \
-    "$here/online/amb_online_check.sv" "$here/online/tb_amb_online_sva.sv"
+    "$here/online/amb_online_check.sv" "$here/online/amb_online_traffic.sv" \
+    "$here/online/tb_amb_online_sva.sv"
 }
 scrub_sva() {
   local latency=$1 dual=$2 whole=$3 seed=$4
@@ -151,7 +152,7 @@ scrub_sva() {
     "$rtl/collar/amb_collar_port.sv" \
     "$here/online/amb_online_shell.sv" "$here/online/amb_scrub_code_pkg.sv" \
     "$here/online/amb_online_wait.sv" "$here/online/amb_scrub_check.sv" \
-    "$here/online/tb_amb_scrub_sva.sv"
+    "$here/online/amb_online_traffic.sv" "$here/online/tb_amb_scrub_sva.sv"
 }
 ecc_sva() {
   local width=$1 lanes=$2 seed=$3

@@ -85,45 +85,18 @@ module tb_amb_online_sva;
   end
 
   // TRAFFIC
-  // A request stays presented until it is taken. Half the accesses go to the tracked word, so
-  // the held word meets functional traffic in every cycle of its window.
   int unsigned busy_pct;
-  logic rd_taken;
-  logic wr_taken;
 
-  always @(posedge clk) begin
-    rd_taken <= func_req.rd_valid && func_rsp.rd_ready;
-    wr_taken <= func_req.wr_valid && func_rsp.wr_ready;
-  end
-
-  function automatic logic [AddrW-1:0] pick_addr();
-    return ($urandom_range(1)) ? track_addr : AddrW'($urandom_range(Words - 1));
-  endfunction
-
-  always @(negedge clk) begin
-    bit rd_busy;
-    bit wr_busy;
-    bit rd_start;
-    if (rst_n) begin
-      rd_busy  = func_req.rd_valid && !rd_taken;
-      wr_busy  = func_req.wr_valid && !wr_taken;
-      rd_start = 1'b0;
-      if (!rd_busy) func_req.rd_valid <= 1'b0;
-      if (!wr_busy) func_req.wr_valid <= 1'b0;
-      // An SP port never sees a read and a write together
-      if (!rd_busy && (DUAL || !wr_busy) && $urandom_range(99) < busy_pct) begin
-        rd_start = 1'b1;
-        func_req.rd_valid <= 1'b1;
-        func_req.rd_addr  <= MAX_WORD_ADDR_W'(pick_addr());
-      end
-      if (!wr_busy && (DUAL || (!rd_busy && !rd_start)) && $urandom_range(99) < busy_pct) begin
-        func_req.wr_valid <= 1'b1;
-        func_req.wr_addr  <= MAX_WORD_ADDR_W'(pick_addr());
-        func_req.wr_data  <= MAX_DATA_W'($urandom_range(16'hFFFF));
-        func_req.wr_be    <= MAX_BE_W'($urandom_range(1, 3));
-      end
-    end
-  end
+  amb_online_traffic #(
+      .DUAL(DUAL)
+  ) u_traffic (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .busy_pct  (busy_pct),
+      .track_addr(track_addr),
+      .func_rsp  (func_rsp),
+      .func_req  (func_req)
+  );
 
   // COVERAGE
   int unsigned held_reads;
@@ -154,7 +127,6 @@ module tb_amb_online_sva;
     word_tests = 0;
     for (int unsigned episode = 0; episode < EPISODES; episode++) begin
       rst_n = 1'b0;
-      func_req = '0;
       online = '0;
       online.enable = 1'b1;
       online.rate = 16'($urandom_range(3));

@@ -1,6 +1,7 @@
 // Random simulation of scrub mode on a two-lane ECC collar port, running the proved properties as concurrent SVA.
 module tb_amb_scrub_sva;
   import amb_pkg::*;
+  import amb_scrub_code_pkg::*;
 
   parameter int unsigned LATENCY = 1;
   parameter bit DUAL = 1'b0;
@@ -9,9 +10,8 @@ module tb_amb_scrub_sva;
   parameter int unsigned EPISODES = 40;
 
   localparam int unsigned Lanes = 2;
-  localparam int unsigned LaneD = 16;
-  localparam int unsigned LaneK = 6;
-  localparam int unsigned LaneN = LaneD + LaneK;
+  localparam int unsigned LaneD = LANE_D;
+  localparam int unsigned LaneN = LANE_N;
   localparam int unsigned StoredW = Lanes * LaneN;
   localparam int unsigned AddrW = 6;
   localparam int unsigned Words = 64;
@@ -90,31 +90,6 @@ module tb_amb_scrub_sva;
       .port_open  (port_open)
   );
 
-  // CODE
-  function automatic logic [LaneK-1:0] column(input int unsigned p);
-    return (p < LaneD) ? amb_ecc_pkg::ECC_H16[p] : LaneK'(1) << (p - LaneD);
-  endfunction
-
-  function automatic logic [LaneK-1:0] syndrome(input logic [LaneN-1:0] lane);
-    logic [LaneK-1:0] value;
-    value = '0;
-    for (int unsigned p = 0; p < LaneN; p++) if (lane[p]) value ^= column(p);
-    return value;
-  endfunction
-
-  function automatic logic [LaneN-1:0] encode(input logic [LaneD-1:0] data);
-    return {syndrome(LaneN'(data)), data};
-  endfunction
-
-  // Uncorrectable: a nonzero syndrome that is no column
-  function automatic bit lane_ue(input logic [LaneN-1:0] lane);
-    logic [LaneK-1:0] value;
-    value = syndrome(lane);
-    if (value == '0) return 1'b0;
-    for (int unsigned p = 0; p < LaneN; p++) if (value == column(p)) return 1'b0;
-    return 1'b1;
-  endfunction
-
   // MACRO
   // Reads of the word written in the same cycle return the old word. A read misreads one bit of
   // a lane now and then, never on a lane that is uncorrectable as stored. A stored bit of a lane
@@ -171,47 +146,20 @@ module tb_amb_scrub_sva;
   end
 
   // TRAFFIC
-  // A request stays presented until it is taken. Half the accesses go to the tracked word, so
-  // its scrubs meet functional traffic in every cycle.
   int unsigned busy_pct;
-  logic rd_taken;
-  logic wr_taken;
 
-  always @(posedge clk) begin
-    rd_taken <= func_req.rd_valid && func_rsp.rd_ready;
-    wr_taken <= func_req.wr_valid && func_rsp.wr_ready;
-  end
-
-  function automatic logic [AddrW-1:0] pick_addr();
-    return ($urandom_range(1)) ? track_addr : AddrW'($urandom_range(Words - 1));
-  endfunction
-
-  always @(negedge clk) begin
-    bit rd_busy;
-    bit wr_busy;
-    bit rd_start;
-    logic [1:0] lanes;
-    if (rst_n) begin
-      rd_busy  = func_req.rd_valid && !rd_taken;
-      wr_busy  = func_req.wr_valid && !wr_taken;
-      rd_start = 1'b0;
-      if (!rd_busy) func_req.rd_valid <= 1'b0;
-      if (!wr_busy) func_req.wr_valid <= 1'b0;
-      // An SP port never sees a read and a write together
-      if (!rd_busy && (DUAL || !wr_busy) && $urandom_range(99) < busy_pct) begin
-        rd_start = 1'b1;
-        func_req.rd_valid <= 1'b1;
-        func_req.rd_addr  <= MAX_WORD_ADDR_W'(pick_addr());
-      end
-      if (!wr_busy && (DUAL || (!rd_busy && !rd_start)) && $urandom_range(99) < busy_pct / 3) begin
-        lanes = 2'($urandom_range(1, 3));
-        func_req.wr_valid <= 1'b1;
-        func_req.wr_addr  <= MAX_WORD_ADDR_W'(pick_addr());
-        func_req.wr_data  <= MAX_DATA_W'($urandom());
-        func_req.wr_be    <= MAX_BE_W'({{2{lanes[1]}}, {2{lanes[0]}}});
-      end
-    end
-  end
+  amb_online_traffic #(
+      .DUAL       (DUAL),
+      .LANES      (1'b1),
+      .WRITE_SHARE(3)
+  ) u_traffic (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .busy_pct  (busy_pct),
+      .track_addr(track_addr),
+      .func_rsp  (func_rsp),
+      .func_req  (func_req)
+  );
 
   // COVERAGE
   int unsigned writebacks;
@@ -244,7 +192,6 @@ module tb_amb_scrub_sva;
     demands = 0;
     for (int unsigned episode = 0; episode < EPISODES; episode++) begin
       rst_n = 1'b0;
-      func_req = '0;
       online = '0;
       online.enable = 1'b1;
       online.scrub = 1'b1;

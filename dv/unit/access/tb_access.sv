@@ -124,6 +124,7 @@ module tb_access
   logic cmd_online_stop;
   logic [15:0] online_rate;
   logic [7:0] online_threshold;
+  logic online_scrub;
   logic [MAX_COLLARS-1:0] online_mask;
   logic online_active;
   logic online_error = 1'b0;
@@ -298,6 +299,7 @@ module tb_access
       .cmd_online_stop      (cmd_online_stop),
       .online_rate          (online_rate),
       .online_threshold     (online_threshold),
+      .online_scrub         (online_scrub),
       .online_mask          (online_mask),
       .online_active        (online_active),
       .online_error         (online_error),
@@ -459,6 +461,7 @@ module tb_access
   logic online_stopping;
   logic [15:0] rate_at_start;
   logic [7:0] threshold_at_start;
+  logic scrub_at_start;
   logic [MAX_COLLARS-1:0] mask_at_start;
 
   always @(posedge clk or negedge core_rst_n) begin
@@ -471,6 +474,7 @@ module tb_access
         starts_seen++;
         rate_at_start = online_rate;
         threshold_at_start = online_threshold;
+        scrub_at_start = online_scrub;
         mask_at_start = online_mask;
         online_active   <= 1'b1;
         online_stopping <= 1'b0;
@@ -1074,7 +1078,7 @@ module tb_access
     apb_expect(REG_FUSE_STATUS, 32'(FUSE_BLANK), "FUSE_STATUS after a blank load");
     apb_expect(REG_FUSE_CYCLES, 32'd0, "FUSE_CYCLES");
     apb_expect(REG_FUSE_VERIFY, 32'd0, "FUSE_VERIFY");
-    check(online_rate == 16'd16 && online_threshold == 8'd4 && online_mask == '0,
+    check(online_rate == 16'd16 && online_threshold == 8'd4 && online_mask == '0 && !online_scrub,
           "active online controls at reset");
   endtask
 
@@ -2132,9 +2136,9 @@ module tb_access
     $display("-- online test registers and commands");
     present = build_collars();
     apb_write(REG_ONLINE_CTRL, 32'hFFFF_FFFF);
-    apb_expect(REG_ONLINE_CTRL, 32'h00FF_FFFF, "ONLINE_CTRL keeps bits 23:0");
+    apb_expect(REG_ONLINE_CTRL, 32'h01FF_FFFF, "ONLINE_CTRL keeps bits 24:0");
     apb_write(REG_ONLINE_CTRL, 32'h0000_2100, 1'b0, 4'b0010);
-    apb_expect(REG_ONLINE_CTRL, 32'h00FF_21FF, "ONLINE_CTRL strobe byte 1");
+    apb_expect(REG_ONLINE_CTRL, 32'h01FF_21FF, "ONLINE_CTRL strobe byte 1");
     apb_write(REG_ONLINE_CTRL, 32'h0033_0123);
     apb_write(REG_ONLINE_MASK_LO, 32'hFFFF_FFFF);
     apb_write(REG_ONLINE_MASK_HI, 32'hFFFF_FFFF);
@@ -2150,8 +2154,8 @@ module tb_access
     apb_write(REG_CMD, 32'(CMD_ONLINE_START));
     wait_clk(2);
     check(starts_seen == count_before + 1, "ONLINE_START reaches the controller once");
-    check(rate_at_start == 16'h0123 && threshold_at_start == 8'h33,
-          "ONLINE_START latches rate and threshold");
+    check(rate_at_start == 16'h0123 && threshold_at_start == 8'h33 && !scrub_at_start,
+          "ONLINE_START latches rate, threshold and the transparent mode");
     check(mask_at_start == ({32'h1, 32'h8000_0005} & present), "ONLINE_START latches the mask");
     status_bit_expect(ST_ONLINE_ACTIVE, 1'b1, "online enabled");
     apb_write(REG_ONLINE_CTRL, 32'h0007_0009);
@@ -2222,6 +2226,138 @@ module tb_access
     online_passes = '0;
     apb_expect(REG_ERR_STATUS, 32'd0, "no error left by the online sequence");
     online_release = 20;
+  endtask
+
+  // SCRUB MODE
+  task automatic online_stop_and_release();
+    online_release = 5;
+    apb_write(REG_CMD, 32'(CMD_ONLINE_STOP));
+    wait (!online_active);
+    wait_clk(2);
+    online_release = 20;
+  endtask
+
+  task automatic online_mask_write(input logic [MAX_COLLARS-1:0] mask);
+    apb_write(REG_ONLINE_MASK_LO, mask[31:0]);
+    apb_write(REG_ONLINE_MASK_HI, mask[63:32]);
+  endtask
+
+  // ONLINE_CTRL bit 24 is the mode, latched with the other shadows by ONLINE_START. A start in
+  // scrub mode whose mask selects a collar without ECC is a rejected command from either master.
+  task automatic test_scrub_mode();
+    logic [MAX_COLLARS-1:0] present;
+    logic [MAX_COLLARS-1:0] ecc_collars;
+    logic [MAX_COLLARS-1:0] plain_collars;
+    logic [MAX_COLLARS-1:0] plain_pick;
+    logic [MAX_COLLARS-1:0] mixed;
+    $display("-- scrub mode bit, and scrub starts on collars with and without ECC");
+    present = build_collars();
+    for (int c = 0; c < int'(MAX_COLLARS); c++) ecc_collars[c] = collar_has_ecc(c);
+    plain_collars = present & ~ecc_collars;
+    plain_pick = '0;
+    for (int c = 0; c < int'(MAX_COLLARS); c++) begin
+      if (plain_collars[c]) begin
+        plain_pick = '0;
+        plain_pick[c] = 1'b1;
+      end
+    end
+    mixed = ecc_collars | plain_pick;
+
+    // Mode bit from both masters
+    apb_write(REG_ONLINE_CTRL, 32'h0100_0042);
+    apb_expect(REG_ONLINE_CTRL, 32'h0100_0042, "ONLINE_CTRL scrub mode");
+    tap_select(IR_REG_ACCESS);
+    tap_read_expect(REG_ONLINE_CTRL, 32'h0100_0042, "TAP read of ONLINE_CTRL in scrub mode");
+    apb_write(REG_ONLINE_CTRL, 32'h0000_0000, 1'b0, 4'b1000);
+    apb_expect(REG_ONLINE_CTRL, 32'h0000_0042, "strobe byte 3 clears the mode");
+    apb_write(REG_ONLINE_CTRL, 32'hFF00_0000, 1'b0, 4'b1000);
+    apb_expect(REG_ONLINE_CTRL, 32'h0100_0042, "strobe byte 3 keeps bit 24 alone");
+    apb_write(REG_ONLINE_CTRL, 32'hFF00_FFFF, 1'b0, 4'b0011);
+    apb_expect(REG_ONLINE_CTRL, 32'h0100_FFFF, "strobes of bytes 0 and 1 keep the mode");
+    tap_write_expect(REG_ONLINE_CTRL, 32'h0006_0011, 1'b0, "TAP write of the transparent mode");
+    apb_expect(REG_ONLINE_CTRL, 32'h0006_0011, "ONLINE_CTRL after the TAP write of mode 0");
+    tap_write_expect(REG_ONLINE_CTRL, 32'hFF05_0021, 1'b0, "TAP write of the scrub mode");
+    apb_expect(REG_ONLINE_CTRL, 32'h0105_0021, "ONLINE_CTRL after the TAP write of mode 1");
+    tap_read_expect(REG_ONLINE_CTRL, 32'h0105_0021, "TAP read of the TAP-written mode");
+    check(!online_scrub, "mode shadow writes leave the active mode");
+
+    // Scrub starts that select a collar without ECC
+    apb_write(REG_ERR_STATUS, 32'hF);
+    if (plain_collars == '0) begin
+      $display("NOTE build %0d has no collar without ECC, no scrub start to reject", BUILD);
+    end else begin
+      online_mask_write(mixed);
+      count_before = starts_seen;
+      apb_write(REG_CMD, 32'(CMD_ONLINE_START), 1'b1);
+      wait_clk(3);
+      check(starts_seen == count_before,
+            "APB scrub start with a collar without ECC starts nothing");
+      apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED, "APB scrub start rejected");
+      status_bit_expect(ST_ONLINE_ACTIVE, 1'b0, "online not enabled by a rejected scrub start");
+      apb_write(REG_ERR_STATUS, 32'hF);
+      online_mask_write(plain_pick);
+      tap_write_expect(REG_CMD, 32'(CMD_ONLINE_START), 1'b1,
+                       "TAP scrub start with a collar without ECC");
+      wait_clk(3);
+      check(starts_seen == count_before,
+            "TAP scrub start with a collar without ECC starts nothing");
+      apb_expect(REG_ERR_STATUS, 32'd1 << ERR_TAP_CMD_REJECTED, "TAP scrub start rejected");
+      status_bit_expect(ST_ONLINE_ACTIVE, 1'b0, "online not enabled by a rejected TAP start");
+      check(!online_scrub && online_rate == 16'h0009 && online_mask == (64'h3 & present),
+            "rejected scrub starts leave the active controls");
+      apb_write(REG_ERR_STATUS, 32'hF);
+    end
+
+    // Scrub start on ECC collars only, with mask bits of absent collars dropped when written
+    online_mask_write(ecc_collars | ~present);
+    apb_expect(REG_ONLINE_MASK_LO, ecc_collars[31:0], "ONLINE_MASK_LO of the ECC collars");
+    apb_expect(REG_ONLINE_MASK_HI, ecc_collars[63:32], "ONLINE_MASK_HI of the ECC collars");
+    count_before = starts_seen;
+    apb_write(REG_CMD, 32'(CMD_ONLINE_START));
+    wait_clk(2);
+    check(starts_seen == count_before + 1, "APB scrub start on ECC collars reaches the controller");
+    check(
+        scrub_at_start && rate_at_start == 16'h0021 && threshold_at_start == 8'h05
+          && mask_at_start == ecc_collars,
+        "scrub start latches the mode, rate, threshold and mask");
+    status_bit_expect(ST_ONLINE_ACTIVE, 1'b1, "online enabled in scrub mode");
+    apb_write(REG_ONLINE_CTRL, 32'h0005_0021);
+    check(online_scrub, "mode shadow write while enabled leaves the active scrub mode");
+    online_stop_and_release();
+    apb_expect(REG_ERR_STATUS, 32'd0, "accepted APB scrub start sets no error");
+
+    // The same from the TAP
+    tap_write_expect(REG_ONLINE_CTRL, 32'h0108_0003, 1'b0, "TAP write of scrub mode, rate 3");
+    count_before = starts_seen;
+    tap_write_expect(REG_CMD, 32'(CMD_ONLINE_START), 1'b0, "TAP scrub start on ECC collars");
+    wait_clk(2);
+    check(starts_seen == count_before + 1, "TAP scrub start on ECC collars reaches the controller");
+    check(
+        scrub_at_start && rate_at_start == 16'h0003 && threshold_at_start == 8'h08
+          && mask_at_start == ecc_collars,
+        "TAP scrub start latches the mode, rate, threshold and mask");
+    online_stop_and_release();
+    apb_expect(REG_ERR_STATUS, 32'd0, "accepted TAP scrub start sets no error");
+
+    // A transparent start with the mask that scrub mode rejects
+    apb_write(REG_ONLINE_CTRL, 32'h0009_0007);
+    online_mask_write(mixed);
+    count_before = starts_seen;
+    apb_write(REG_CMD, 32'(CMD_ONLINE_START));
+    wait_clk(2);
+    check(starts_seen == count_before + 1, "transparent start with a collar without ECC accepted");
+    check(
+        !scrub_at_start && !online_scrub && rate_at_start == 16'h0007
+          && threshold_at_start == 8'h09 && mask_at_start == mixed,
+        "transparent start latches mode 0 and the mask");
+    online_stop_and_release();
+    tap_write_expect(REG_ONLINE_CTRL, 32'h0009_0007, 1'b0, "TAP write of mode 0");
+    tap_write_expect(REG_CMD, 32'(CMD_ONLINE_START), 1'b0, "TAP transparent start, same mask");
+    wait_clk(2);
+    check(starts_seen == count_before + 2 && !scrub_at_start && mask_at_start == mixed,
+          "TAP transparent start with a collar without ECC accepted");
+    online_stop_and_release();
+    apb_expect(REG_ERR_STATUS, 32'd0, "no error left by the scrub mode sequence");
   endtask
 
   task automatic test_fuse();
@@ -2865,6 +3001,7 @@ module tb_access
     test_interrupts();
     test_busy_commands();
     test_online();
+    test_scrub_mode();
     test_fuse();
     test_analysis_status();
     test_fifo();

@@ -49,7 +49,7 @@ done
 
 # Half of every two units' shares are control lines
 ncontrol=$(((share + 1) / 2))
-case "$unit" in access | addr_gen | collar | bira | online) ncontrol=$((share - share / 2)) ;; *) ncontrol=$((share / 2)) ;; esac
+case "$unit" in access | addr_gen | collar | bira | online | scrub_engine) ncontrol=$((share - share / 2)) ;; *) ncontrol=$((share / 2)) ;; esac
 ndata=$((share - ncontrol))
 seed_stream() { yes "algedi-mbist-$unit"; }
 if [ -n "$replace_kind" ]; then
@@ -93,6 +93,7 @@ for pick in "control $ncontrol" "data $ndata"; do
     pair=$(mutate "$file" "$line") || continue
     case "$file" in
       rtl/hub/amb_fail_fifo.sv) row_test=unit:fifo ;;
+      rtl/hub/amb_online.sv) row_test=unit:online ;;
       *) row_test=$test ;;
     esac
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$kind" "$file" "$line" "$pair" "$row_test" >>"$table"

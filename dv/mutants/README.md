@@ -36,4 +36,6 @@ or its line is gone. At most two survivors may be waived, each with a reason, in
 
 `units.txt` gives each unit's share, its test and its files. A file written as `FILE@COMMIT` offers
 only the lines added or changed since that commit, so that a unit added to an existing module draws
-from its own lines (the ECC units name the last commit before ECC).
+from its own lines (the ECC units name the last commit before ECC, the scrub units the last before
+scrubbing). A line of the failure FIFO is run against the FIFO bench and a line of the online
+controller against the online bench, whatever the unit's test.

@@ -263,6 +263,7 @@ module tb_amb_ecc_collar;
 
   // CASES
   task automatic case_plain();
+    logic [31:0] data;
     // A collar without ECC ignores the ECC commands and reads 0 in the ECC words
     func_write(3, FuncW'(16'hBEEF));
     arm(0, 2'b11, 1, 2);
@@ -278,6 +279,12 @@ module tb_amb_ecc_collar;
     wait_passes(1);
     expect_window(40, {16'd1, 13'd0, 3'b001}, "plain online state");
     online_run(0);
+    // Scrub mode latched by the hub for other collars shows nowhere here
+    cmd.online.scrub = 1'b1;
+    window(40, data);
+    expect_value("plain online state bits in scrub mode", 64'(data[3:0]), 0);
+    for (int w = 55; w <= 57; w++) expect_window(w, '0, "plain scrub count");
+    cmd.online.scrub = 1'b0;
   endtask
 
   task automatic case_functional();
@@ -372,6 +379,7 @@ module tb_amb_ecc_collar;
     expect_value("online error rises", 64'(online_err_rises), 1);
     window(40, data);
     expect_value("ONLINE_STATE error bits", 64'(data[2:1]), 64'(2'b11));
+    expect_value("ONLINE_STATE transparent mode", 64'(data[3]), 0);
     window(41, data);
     expect_value("ONLINE_ERROR valid", 64'(data[31]), 0);
     expect_value("restored codeword", 64'(u_main.peek(11)), 64'(encode(image[11])));
@@ -412,6 +420,19 @@ module tb_amb_ecc_collar;
     wait_passes(1);
     online_run(0);
     expect_value("online error rises over two starts", 64'(online_err_rises), 2);
+
+    // Scrub mode: ONLINE_STATE bit 3 shows it, and the uncorrectable word raises the flag
+    cmd.online.scrub = 1'b1;
+    online_run(1);
+    wait_passes(1);
+    window(40, data);
+    expect_value("ONLINE_STATE scrub mode", 64'(data[3:1]), 64'(3'b111));
+    online_run(0);
+    window(40, data);
+    expect_value("ONLINE_STATE scrub mode after the stop", 64'(data[3]), 1);
+    cmd.online.scrub = 1'b0;
+    window(40, data);
+    expect_value("ONLINE_STATE transparent mode again", 64'(data[3]), 0);
     // A functional read of the word still reports to the functional record
     check_read(13, image[13] ^ FuncW'(1), 0, 1, "functional read of the online UE word");
     idle(2);

@@ -7,6 +7,8 @@ rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_online
 jobs=${JOBS:-2}
 seed=${SEED:-1}
+# BENCHES names the benches to run, by default both
+benches=${BENCHES:-tb_amb_online tb_amb_online_ctrl}
 status=0
 
 port_sources=(
@@ -27,6 +29,7 @@ ctrl_sources=("$rtl/hub/amb_online.sv" "$here/tb_amb_online_ctrl.sv")
 run() {
   local top=$1
   shift
+  [[ " $benches " == *" $top "* ]] || return 0
   local dir=$out/$top
   mkdir -p "$dir"
   if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

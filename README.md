@@ -270,7 +270,7 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | 17,527 cells and 2,696 um2 after synthesis. 21,472 nets, every one routed, 0 router DRC violations. Setup +829.8 ps (WC) and +1,202.0 ps (BC), hold +61.7 ps (WC) and +26.0 ps (BC). 780 ports, each with a minimum and a maximum delay. 1,921 s, with 7.1 GB at most in detailed routing | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22) | 17,170 cells and 2,594 um2 after synthesis. 21,842 nets, every one routed, 0 router DRC violations. Setup +815.6 ps (WC) and +1,228.4 ps (BC), hold +62.9 ps (WC) and +27.5 ps (BC). 780 ports, each with a minimum and a maximum delay. 1,928 s, with 7.0 GB at most in detailed routing | `make pnr PNR_UNITS=collar3` |
-| Hub, with the FIFO's fakeregfile_64x64 macros | 48,035 cells and 7,369 um2 after synthesis. 59,928 nets, every one routed, 0 router DRC violations. Setup +286.0 ps (WC) and +616.6 ps (BC), hold +65.3 ps (WC) and +6.9 ps (BC, at a FIFO macro write-data input), no failing endpoint. 1,357 ports, each with a minimum and a maximum delay. 13,011 s on a loaded machine | `make pnr` |
+| Hub, with the FIFO's fakeregfile_64x64 macros | 48,612 cells and 7,401 um2 after synthesis. 62,365 nets, every one routed, 0 router DRC violations. Setup +304.7 ps (WC) and +651.5 ps (BC), hold +64.0 ps (WC) and +15.7 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 8,661 s at 3 cores, with 17.2 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
 | Layout netlist, `amb_pnr_top` | 134,714 cells, 20,838 um2 after synthesis | `make gates` |
 | Reset from X, Icarus | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 9 macros (the four collars' and the FIFO's four) known at 410 edges each | `make gates` |
 | `march_faults` on the netlist, Verilator | passed, 65 checks, 6,328 cycles | `make gates` |

@@ -281,8 +281,8 @@ passing on the netlist, and every control output known after reset from X):
 weakness of the design, with its reason. No test fails. In short:
 
 - `make pnr` passes on the hub and collar 3 from the present sources. Collars 0 and 2 passed on
-  the sources before scrubbing, which their RTL shares except for the scrub ports that their shapes
-  (without ECC) tie off, and collar 1 on the release sources.
+  the sources before scrubbing (their shapes have no ECC, so the scrub signals are constants there
+  and amb_scrub is not built), and collar 1 on the release sources.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The whole 64-collar build has not been synthesized.

@@ -211,7 +211,7 @@ Figures come from the named make target on an 8-core machine.
 | Power-up repair load, default build, every spare in use | 841 cycles (701-bit chain, 81 records, fuse read latency 4) | at most 4,096 | `make test` (`fuse_load_applied`, `tb_amb_repair`) |
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records) | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
-| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. 50 passed, 0 failed, with the SVA twins | proved | `make formal` |
+| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. 63 passed, 0 failed, with the SVA twins | proved | `make formal` |
 | Mutants (40 rows: the 30 of release 1.0, and 10 drawn over the ECC lines, half in control) | 34 killed, 6 proved equivalent by eqy (m16, m23, m28, and m34, m40, m42, loops in functions that only build constant tables), 0 waived, in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 97.0% after exclusions (14,599 of 15,046 points, line 5,710 of 5,794, branch 8,889 of 9,252), 274 of 274 cover bins hit, in the two-core CI run | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
@@ -228,7 +228,7 @@ Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`):
 
 | Stage | Make target | Wall | CPU seconds |
 |---|---|---|---|
-| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 6 min 58 s, 4 min 13 s, 12 min 43 s | 256, 157, 471 |
+| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 6 min 41 s, 4 min 31 s, 16 min 38 s | 272, 182, 662 |
 | testbench compiles, builds 0 (with coverage) to 6 | `make test` | | 1,318 |
 | unit benches (13) | `make test` | | 1,280 |
 | top-level runs (142) | `make test` | | 1,234 |

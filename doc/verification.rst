@@ -474,7 +474,7 @@ No functional data corrupted       functional driver images during online test  
 Redundancy at least 97%            2,000 clustered and scattered maps per spare configuration, fixed seeds           running
 Power-up repair at most 4,096      cycles from core reset release to ready with a full fuse image                   running
 Coverage 90% lines and branches    Verilator line and branch coverage over the test list, exclusions with reasons   running
-Mutants                            40 one-line mutants drawn by ``dv/mutants/draw.sh``, each against its test        running
+Mutants                            50 one-line mutants drawn by ``dv/mutants/draw.sh``, each against its test        running
 =================================  ===============================================================================  =========
 
 Repair schemes compared
@@ -564,6 +564,19 @@ In the two-core ``.ci/run`` (``taskset -c 0,1``, ``JOBS=2``, no other process on
 ``make mutants`` gave 40 passed and 0 failed in 942 s and 1,815 CPU seconds, after ``make test`` in
 the same build folder. In the two-core run of the release it had taken 2,098 s and 3,501 CPU
 seconds for 30 rows, beside other jobs on the same cores.
+
+Ten rows (m44 to m53) were drawn over the lines that scrubbing added or changed since the last
+commit before it: five in the engine (``amb_transparent.sv`` and ``amb_scrub.sv``), one in the
+port, two in the ECC report and collar window, and two in the hub's start check, five of them
+control lines. The port's new lines hold no control line, so the engine took the port's second
+row. m44 (an extra pass of the queue's insert loop, which touches an entry that does not exist)
+and m49 (the corrected-response tie-off of a collar without ECC, which drives nothing) are proved
+equivalent by eqy with recipes that group no more than the module's own outputs, and each recipe
+was shown to fail on a planted real difference. m51 survived its first run and is killed by a case
+added to the ECC collar bench, and the access bench gained the scrub mode and start checks that
+kill m52. m45 to m48 have no shorter setting than the whole online bench, about 130 to 310 CPU
+seconds each. In the two-core ``.ci/run`` with scrubbing, ``make mutants`` gave 50 passed and 0
+failed in 1730 s and 3172 CPU seconds.
 
 Formal
 ------

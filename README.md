@@ -196,7 +196,7 @@ Figures come from the named make target on an 8-core machine.
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
 | Tests (unit benches and top-level lists) | 176 passed, 0 failed in the two-core CI run (13 unit benches and 163 top-level runs, the 20 ECC runs and 21 scrub runs on builds 0 and 6 among them) | all pass | `make test` |
-| Whole CI run, two cores | 248 passed, 0 failed in 55 min 54 s (3,354 s, 6,621 CPU seconds). Release 1.0 took 102 min 41 s (11,337 CPU seconds) and the ECC landing 107 min 8 s (12,493) | within 60 minutes on two cores, all pass | `.ci/run` |
+| Whole CI run, two cores | 75 min 34 s (4,534 s, 8,761 CPU seconds), with the coverage report run again on its data (see below). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493) and the ECC closure 55 min 54 s (6,621) | within 60 minutes on two cores, all pass | `.ci/run` |
 | Runs outside CI | 23 passed, 0 failed (20 list lines on builds 2 and 4, `tb_access` on build 4, the repair bench on builds 3 and 4, scheduler configuration 98), 18 min 39 s and 2,349 CPU seconds at `JOBS=2`. `online_intrusion` on builds 2 and 4 has since moved back to `make test` | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
@@ -212,7 +212,7 @@ Figures come from the named make target on an 8-core machine.
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records) | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. 63 passed, 0 failed, with the SVA twins | proved | `make formal` |
-| Mutants (40 rows: the 30 of release 1.0, and 10 drawn over the ECC lines, half in control) | 34 killed, 6 proved equivalent by eqy (m16, m23, m28, and m34, m40, m42, loops in functions that only build constant tables), 0 waived, in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
+| Mutants (50 rows: the 30 of release 1.0, 10 drawn over the ECC lines and 10 over the scrubbing lines, half in control) | 42 killed, 8 proved equivalent by eqy (m16, m23, m28, m34, m40, m42, m44, m49), 0 waived, in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 96.2% after exclusions (15,167 of 15,765 points, line 5,925 of 6,039, branch 9,242 of 9,726), 285 of 285 cover bins hit, on the data of the two-core CI run (the report was run again after the exclusions of shifted lines were moved, see below) | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
@@ -232,10 +232,10 @@ Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`):
 | testbench compiles, builds 0 (with coverage) to 6 | `make test` | | 1,607 |
 | unit benches (13) | `make test` | | 1,441 |
 | top-level runs (163) | `make test` | | 1,319 |
-| test, whole stage | `make test` | 40 min 1 s | 4,796 |
+| test, whole stage | `make test` | 46 min 32 s | 5,576 |
 | coverage report on the data of make test | `make coverage REUSE=1` | 8 s | 8 |
-| mutants (40 rows) | `make mutants` | 15 min 42 s | 1,815 |
-| whole run | `.ci/run` | 55 min 54 s | 6,621 |
+| mutants (50 rows) | `make mutants` | 28 min 50 s | 3,172 |
+| whole run | `.ci/run` | 75 min 34 s | 8,761 |
 
 The run was `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone with a cold
 compiler cache, with every other process of the machine (6 cores) kept off cores 0 and 1. The

@@ -239,7 +239,7 @@ Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`):
 
 The run was `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone with a cold
 compiler cache, with every other process of the machine (6 cores) kept off cores 0 and 1. The
-other four cores ran the end of the hub's layout, collar 3's layout and helper jobs. In that run
+other four cores ran the end of the hub's layout, collar 3's layout and other builds. In that run
 the coverage stage failed on five exclusions whose lines the scrubbing change had moved (and one
 that the new pass-count condition made unnecessary). The exclusions were corrected and
 `make coverage REUSE=1` was run again on the run's own data, with the result above (8 s). The

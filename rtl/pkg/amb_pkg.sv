@@ -817,8 +817,36 @@ package amb_pkg;
   localparam logic [IR_W-1:0] IR_REG_ACCESS = 4'b1000;
   localparam logic [IR_W-1:0] IR_STATUS = 4'b1001;
   localparam logic [IR_W-1:0] IR_BYPASS = 4'b1111;
+  localparam logic [IR_W-1:0] IR_NETWORK = 4'b1010;
   localparam int unsigned TAP_ACCESS_W = 50;  // {wdata[31:0], addr[15:0], write, start}
   localparam int unsigned TAP_STATUS_W = 32;
+
+  // ACCESS NETWORK
+  // REG_ACCESS behind the access SIB: {wdata[31:0], addr[15:0], write, key[7:0], start} shifted
+  // in, {rdata[31:0], zero[21:0], lost, rejected, error, ready} captured. The key has no period
+  // shorter than its width, so a scan up to seven bits short or long never presents it.
+  localparam int unsigned NET_KEY_W = 8;
+  localparam logic [NET_KEY_W-1:0] NET_ACCESS_KEY = 8'h4B;
+  localparam int unsigned NET_ACCESS_W = 58;
+  localparam int unsigned NET_IN_START = 0;
+  localparam int unsigned NET_IN_KEY_LSB = 1;
+  localparam int unsigned NET_IN_WRITE = 9;
+  localparam int unsigned NET_IN_ADDR_LSB = 10;
+  localparam int unsigned NET_IN_WDATA_LSB = 26;
+  localparam int unsigned NET_OUT_READY = 0;
+  localparam int unsigned NET_OUT_ERROR = 1;
+  localparam int unsigned NET_OUT_REJECTED = 2;
+  localparam int unsigned NET_OUT_LOST = 3;
+  localparam int unsigned NET_OUT_RDATA_LSB = 26;
+  localparam int unsigned NET_STATUS_W = 32;
+  localparam int unsigned NET_RESULT_W = 4;  // {not repairable, repair needed, fail, done}
+  localparam int unsigned NET_BANK_SIZE = 8;
+  localparam int unsigned NET_ROOT_SIBS = 3;  // collar, status, access from the TDO side
+  localparam int unsigned NET_MAX_BANKS = MAX_COLLARS / NET_BANK_SIZE;
+
+  function automatic int unsigned net_banks(input int unsigned collars);
+    return (collars + NET_BANK_SIZE - 1) / NET_BANK_SIZE;
+  endfunction
 
   // REGISTER MAP (byte offsets, 32-bit registers)
   localparam int unsigned APB_ADDR_W = 16;

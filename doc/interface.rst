@@ -38,7 +38,7 @@ Port            Dir    Width  Description
 ==============  =====  =====  ===============================================================
 ``clk``         in     1      Core clock, 450 MHz. Hub, collars, APB, fuse port, functional side.
 ``rst_n``       in     1      Core reset, active low, asynchronous assert, synchronized release.
-``tck``         in     1      TAP clock, 50 MHz. Runs only the TAP controller and its registers.
+``tck``         in     1      TAP clock, 50 MHz. Runs only the TAP controller and the access network.
 ``trst_n``      in     1      TAP reset, active low, asynchronous, not synchronized (see `Resets`_).
 ``tms``         in     1      TAP mode select, sampled on the rising edge of ``tck``.
 ``tdi``         in     1      TAP data in, sampled on the rising edge of ``tck``.
@@ -224,14 +224,18 @@ after a core reset alone:
   are low. Any run, key-on test or diagnostic stall ends without a result.
 * On every ECC collar the live error records, counts and snapshots of both sources are cleared, an
   armed injection is disarmed and ECC_STATE taken is cleared.
-* The TAP controller, its IR and any scan in progress are not affected. A TAP register access
+* The TAP controller, its IR, the access network with its configuration and any scan in
+  progress are not affected. A TAP register access
   whose request was at the core is answered as lost when the core leaves reset, and the capture
   then shows ready 1, lost 1, error 0 and rdata 0 (see `Register access protocol`_). This
   includes an access whose answer was on its way to the TAP side when the reset came, because the
   TAP side takes no answer from the moment the core reset is asserted until the second rising edge
   of TCK after the core leaves reset. An answer that the TAP side already holds is kept and
   captured as usual: the result of a performed access with lost 0, or the lost answer of an earlier
-  core reset with lost 1. The STATUS data register shows bit 31 low.
+  core reset with lost 1. The STATUS TDR captures bit 31 low. Every collar's result goes to 0 in
+  the core, so a capture at the fifth rising edge of TCK after ``rst_n`` falls, or later, shows 0,
+  and an earlier one shows each collar's old value or 0 (edges counted as in `STATUS and collar
+  results`_).
 * After the core leaves reset the fuse load runs (see `Power-up load`_), and the key-on strap is
   sampled (see `Key-on test`_). When ``keyon_req`` is low, functional ``ready`` rises when the load
   ends. With a blank fuse array answering reads with a latency of 4 cycles, that is no later than 16
@@ -240,12 +244,15 @@ after a core reset alone:
 ``trst_n`` must be low at power-up, at the latest until ``rst_n`` is first released. A system
 without a TRST pin ties ``trst_n`` to its power-on reset. Test-Logic-Reset through TMS does not
 clear the TAP half of the bridge from an unknown state, so without ``trst_n`` the first capture of
-REG_ACCESS and the first request to the core are undefined.
+REG_ACCESS and the first request to the core are undefined. It does clear the access network from
+any state.
 
 ``trst_n`` resets the TAP domain: the TAP controller goes to Test-Logic-Reset, the IR loads
-IDCODE, and the TAP half of the bridge is cleared. While ``trst_n`` is low the TAP ignores TMS and
-TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the same effect on a TAP
-register access, but clears the TAP half of the bridge only from a known state (see above). Both are
+IDCODE, every SIB of the access network closes with every on-path flag cleared, and the TAP half
+of the bridge is cleared. The next NETWORK scan is therefore 3 bits. While ``trst_n`` is low the
+TAP ignores TMS and TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the
+same effect on the network and on a TAP register access, but clears the TAP half of the bridge
+only from a known state (see above). Both are
 called a TAP reset. A TAP reset alone never changes core state. What it does to a
 TAP register access, and when the core still performs that access, is stated in
 `Register access protocol`_.
@@ -278,6 +285,10 @@ edge than that may or may not count that edge.
 * A Test-Logic-Reset through TMS is never together with a core reset. Inside a core reset it
   follows the start of that reset, so it keeps the report. An access outstanding at a core reset
   and dropped by Test-Logic-Reset before the core answers it is reported lost.
+
+Every NETWORK scan after a reset of either domain, the first one included, follows the rules of
+`Access network`_, and a REG_ACCESS start in the first scan that has REG_ACCESS on its path after a
+core reset is performed as `Register access protocol`_ states.
 
 Functional port
 ---------------
@@ -816,55 +827,221 @@ TAP
 ---
 
 The TAP follows IEEE 1149.1. The IR is 4 bits, captures ``0001`` and resets to IDCODE. Data
-registers shift LSB first.
+registers shift LSB first: scan bit 0 is the first bit shifted in at TDI and the first bit out at
+TDO.
 
-===========  ======  =====  ===================================================================
-Instruction  Code    Bits   Data register
-===========  ======  =====  ===================================================================
-IDCODE       0010    32     Captures the build's IDCODE (0x1A3B_1001).
-REG_ACCESS   1000    50     Register access into the core, see below.
-STATUS       1001    32     Captures a status snapshot. Update-DR does nothing.
-BYPASS       1111    1      Captures 0. Every unused code selects BYPASS too.
-===========  ======  =====  ===================================================================
+===========  ======  ==========  ===================================================================
+Instruction  Code    Bits        Data register
+===========  ======  ==========  ===================================================================
+IDCODE       0010    32          Captures the build's IDCODE (0x1A3B_1001).
+NETWORK      1010    3 or more   The access network, see `Access network`_.
+BYPASS       1111    1           Captures 0. Every other code selects BYPASS too, 1000 and 1001 included.
+===========  ======  ==========  ===================================================================
 
-REG_ACCESS shifted in:
+The network captures, shifts and updates only while NETWORK is the instruction: capture at the
+rising edge of TCK that leaves Capture-DR, shift at each rising edge in Shift-DR and update at the
+falling edge in Update-DR. Under any other instruction it holds its state, and ``tdo`` still
+changes on the falling edge.
+
+Access network
+--------------
+
+The tester reaches the core through a network of segment insertion bits (SIBs) and test data
+registers (TDRs) behind the NETWORK instruction. A SIB is one bit on the scan path, and when it is
+open its segment is inserted into the path next to it. The host opens only the segments it needs,
+so it reads every collar's result in one scan instead of one register access per collar, and a
+short path costs few TCK cycles. The whole network runs on TCK in the hub.
+
+The root path has three SIBs, each with one segment:
+
+==========  ===============  ======================================================================
+SIB         Segment          Contents
+==========  ===============  ======================================================================
+collar      collar segment   One bank SIB per eight collars, each hosting its collars' SIBs and result TDRs.
+status      STATUS TDR       32 bits, see `STATUS and collar results`_.
+access      REG_ACCESS TDR   58 bits, see `REG_ACCESS`_.
+==========  ===============  ======================================================================
+
+A TAP reset closes every SIB, so the first NETWORK scan after it is 3 bits: scan bit 0 is the
+collar SIB, bit 1 the status SIB and bit 2 the access SIB.
+
+SIB
+~~~
+
+A SIB has a shift flop, which is its bit on the path, and an update flop, which is 1 while the SIB
+is open. Its bit sits on the TDO side of its segment, so from TDI the path runs through the segment
+first and then through the SIB's shift flop.
+
+=========  =====================================================================================
+Event      Effect, only while the SIB is on the path (see `Path rules`_)
+=========  =====================================================================================
+Capture    The shift flop loads the update flop, so a scan reads the configuration back.
+Shift      The shift flop takes the TDO-side bit of its segment when the SIB is open, and the bit from its own TDI side when it is closed. The TDI-side bit of the segment takes the bit from the SIB's TDI side.
+Update     The update flop loads the shift flop.
+TAP reset  Both flops clear, on or off the path.
+=========  =====================================================================================
+
+Order of the path
+~~~~~~~~~~~~~~~~~
+
+The path is listed here from the TDO side, which is the order of scan bits. An element's scan bit
+is the number of path bits on its TDO side.
+
+1. The collar SIB, then, while it is open, the collar segment. The collar segment holds banks 0 to
+   ``B - 1`` in order, with ``B = ceil(NUM_COLLARS / 8)``. Bank ``b`` is its bank SIB, then, while
+   that is open, the entries of collars ``8b`` to ``min(8b + 7, NUM_COLLARS - 1)`` in ascending
+   order. Every bank has eight collars except the last, which has the rest. Collar ``c``'s entry
+   is its collar SIB, then, while that is open, its result TDR, bits 0 to 3.
+2. The status SIB, then, while it is open, STATUS TDR bits 0 to 31.
+3. The access SIB, then, while it is open, REG_ACCESS bits 0 to 57.
+
+The path is ``3 + Lc + 32 s + 58 a`` bits long, where ``s`` and ``a`` are the update flops of the
+status and access SIBs. ``Lc`` is 0 while the collar SIB is closed, and otherwise ``B`` plus, for
+each open bank, its collar count and 4 bits per open collar SIB in it. Lengths of the shipped
+builds (build 0 has 16 collars in 2 banks, build 1 one collar in one bank of one, build 4 64
+collars in 8 banks):
+
+=======================================  =======  =======  =======
+Open SIBs                                Build 0  Build 1  Build 4
+=======================================  =======  =======  =======
+none                                     3        3        3
+access                                   61       61       61
+status                                   35       35       35
+collar                                   5        4        11
+collar and every bank                    21       5        75
+collar, every bank and every collar      85       9        331
+every SIB                                175      99       421
+=======================================  =======  =======  =======
+
+Scan bits with every collar result on the path and the status and access SIBs closed, where
+collar ``c`` sits in bank ``b = c div 8`` at place ``i = c mod 8``:
+
+=========================  ==========================  =======  =======  ========
+Element                    Scan bit                    Build 0  Build 1  Build 4
+=========================  ==========================  =======  =======  ========
+collar SIB                 0                           0        0        0
+bank SIB ``b``             ``1 + 41 b``                1, 42    1        1 to 288
+collar SIB ``c``           ``2 + 41 b + 5 i``          2 to 78  2        2 to 324
+result bit ``k`` of ``c``  ``3 + 41 b + 5 i + k``      3 to 82  3 to 6   3 to 328
+status SIB                 ``1 + B + 5 NUM_COLLARS``   83       7        329
+access SIB                 status SIB plus 1           84       8        330
+=========================  ==========================  =======  =======  ========
+
+With the status SIB open, STATUS bit ``k`` is at the status SIB's scan bit plus ``1 + k`` and the
+access SIB moves up by 32. REG_ACCESS bit ``k`` is at the access SIB's scan bit plus ``1 + k``, so
+with only the access SIB open it is at scan bit ``3 + k``.
+
+Path rules
+~~~~~~~~~~
+
+* The path of a scan is fixed at Capture-DR by the update flops as they stand there. It cannot
+  change before Update-DR, because update flops change only at Update-DR and at a TAP reset.
+* Every SIB and TDR latches an on-path flag at the rising edge that leaves Capture-DR. The flag is
+  1 when NETWORK is the instruction and every SIB between the element and the root is open.
+* An element captures and shifts only while it is on the path of the scan, and it updates only
+  when its flag is set. Off the path an element holds its bits.
+* Opening a SIB adds its segment from the next scan on. The scan that opens the access SIB
+  therefore neither captures nor updates REG_ACCESS.
+* A scan that closes a SIB still updates the segment that was on its path. A scan that closes the
+  access SIB with REG_ACCESS on its path performs that scan's REG_ACCESS update, start included,
+  because the flag and never the SIB's update flop gates the start, the key check and the payload.
+* A SIB inside a closed segment keeps its update flop, so reopening the parent brings the inner
+  configuration back as it was left.
+* A scan under any other instruction latches every flag at 0 and leaves the network as it is, so
+  the next NETWORK scan has the path that the last one left.
+
+A scan of ``S`` shifts on a path of ``L`` bits leaves scan bit ``p`` with the bit shifted in at
+shift ``p - L + S`` (shifts counted from 0) when ``p >= L - S``, and with the bit captured at scan
+bit ``p + S`` otherwise. A Pause-DR in between changes nothing. Update-DR then acts on these bits
+as in any scan. A host that shifts a wrong number of bits thus leaves SIBs and TDRs with whatever
+it shifted in, and the next path follows from the SIB bits it left. The key of REG_ACCESS keeps
+such a scan from starting an access when it is 1 to 7 bits short or long (see `REG_ACCESS`_).
+Recovery is a TAP reset, which closes every SIB and has its usual effect on a register access (see
+`Register access protocol`_).
+
+REG_ACCESS
+~~~~~~~~~~
+
+REG_ACCESS is the access segment and carries the register access into the core.
+
+Shifted in:
 
 =======  ======  ===================================================================
 Bits     Name    Meaning
 =======  ======  ===================================================================
 0        start   1 starts an access at Update-DR. 0 makes the scan a capture only.
-1        write   1 writes, 0 reads.
-17:2     addr    APB byte address.
-49:18    wdata   Write data. All four bytes are written.
+8:1      key     Must hold 0x4B for a start (bits 1 to 8 are 1, 1, 0, 1, 0, 0, 1, 0). Ignored when start is 0.
+9        write   1 writes, 0 reads.
+25:10    addr    APB byte address.
+57:26    wdata   Write data. All four bytes are written.
 =======  ======  ===================================================================
 
-REG_ACCESS captured:
+Captured:
 
 =======  ========  ===================================================================
 Bits     Name      Meaning
 =======  ========  ===================================================================
 0        ready     A result is held and this capture returns it.
 1        error     The held access got an error response (``pslverr`` or a rejected command), or a start was rejected.
-2        rejected  A start arrived while an access was outstanding, since the last capture.
+2        rejected  A start was rejected since the last capture, because an access was outstanding or its key was wrong.
 3        lost      An access was dropped by a reset of either domain, since the last capture.
-17:4     zero
-49:18    rdata     Read data of the held result. 0 for a write or when ready is 0.
+25:4     zero
+57:26    rdata     Read data of the held result. 0 for a write or when ready is 0.
 =======  ========  ===================================================================
 
-STATUS captured: bits 15:0 are STATUS bits 15:0, bits 23:16 are INT_STATUS bits 7:0, bit 31 is 1
-when the core is out of reset, and the other bits are 0. Each bit is synchronized into the TCK
-domain, and a word is taken only when two consecutive TCK samples agree, so the captured word is
-one the core actually held, provided it did not change twice within about two TCK periods. A
-steady value shows within five TCK periods.
+* An update with start 1 and the key starts an access as `Register access protocol`_ states, and
+  is rejected when an access is outstanding.
+* An update with start 1 and any other value in bits 8:1 performs nothing and is a rejected start.
+  The next capture shows rejected 1 and error 1, an outstanding access is not affected, and a TAP
+  reset clears the flag as for any rejected start.
+* The key has no period shorter than 8 bits, so a scan 1 to 7 bits short or long of its path puts
+  a wrong value into bits 8:1, whatever bits lie next to it, and starts nothing. A scan one bit
+  short with only the access SIB open, for example, lands the SIB's 1 on the start bit and is a
+  rejected start. A scan wrong by 8 bits or more can present the key from captured read data or
+  from the host's own bits, and then starts an access with the bits that the register holds.
+* A captured word never holds the key, because captured bits 4 and 7 are 0. A scan with no shift
+  (Capture-DR, Exit1-DR, Update-DR) after a capture with ready 1 is therefore a rejected start.
+
+STATUS and collar results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The STATUS TDR captures bits 15:0 of STATUS, bits 23:16 of INT_STATUS, and in bit 31 a 1 when the
+core is out of reset. Its other bits are 0.
+
+Collar ``c``'s result TDR captures that collar's COLLAR_STATUS bits 3:0:
+
+===  ===============  ==================================================
+Bit  Name             Meaning
+===  ===============  ==================================================
+0    done             COLLAR_STATUS bit 0.
+1    fail             COLLAR_STATUS bit 1, last run.
+2    repair needed    COLLAR_STATUS bit 2.
+3    not repairable   COLLAR_STATUS bit 3.
+===  ===============  ==================================================
+
+Both TDRs only capture. What is shifted into them is discarded, and their update does nothing.
+
+Every STATUS bit and every result bit crosses into the TCK domain through the synchronizer
+wrapper. The STATUS word, and each collar's four bits on their own, are taken only when two
+consecutive TCK samples agree. A capture therefore shows a STATUS word that the core held and, for
+each collar, four bits that the core held together, provided they did not change twice within two
+TCK periods. Different collars can show values of different moments. A capture at the fifth rising
+edge of TCK after a change, or later, shows the new value, and an earlier one shows the old or the
+new value (for a collar, all four bits of one of them). Edges are counted from the first rising
+edge that comes at least half a TCK period after the change, and a change closer to an edge than
+that may or may not count that edge.
 
 Register access protocol
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-An access is outstanding from the Update-DR that started it until a capture reads its result with
-ready set.
+In this section a scan is a NETWORK scan with REG_ACCESS on its path, and a capture is the capture
+of REG_ACCESS in such a scan. Scans that leave REG_ACCESS off the path, however many, and
+instruction changes do not count, so a result, a rejected flag or a lost report waits across them.
+TCK edges are counted from the Update-DR of a scan with REG_ACCESS on its path. An access is
+outstanding from the Update-DR that started it until a capture reads its result with ready set.
 
-1. The host scans REG_ACCESS with start set. At Update-DR, if no access is outstanding, the TAP
-   raises a four-phase request into the core. The core performs the access once, on the same
+1. The host scans with start set and the key in bits 8:1. At Update-DR, if no access is
+   outstanding, the TAP raises a four-phase request into the core. The core performs the access once, on the same
    register file as the APB, with all strobes set, and answers with the read data and the error
    status.
 2. The host polls by scanning with start clear. A capture before the result is there shows ready
@@ -876,8 +1053,8 @@ ready set.
 
 Reject and lost:
 
-* A start while an access is outstanding is rejected. The outstanding access is not affected, and
-  the next capture shows rejected and error. A TAP reset clears the rejected flag and the error bit
+* A start while an access is outstanding is rejected, and so is a start with a wrong key at any
+  time. The outstanding access is not affected, and the next capture shows rejected and error. A TAP reset clears the rejected flag and the error bit
   it set, and a core reset alone leaves both.
 * A TAP reset (``trst_n`` low at any moment, or Test-Logic-Reset) drops the outstanding access,
   including a result that was held and not yet captured, and the next capture shows lost 1 and
@@ -910,6 +1087,10 @@ on and no earlier TAP access is still at the core:
 * A TAP reset asserted more than 2 clk cycles after that rising edge comes after the start, and the
   access is performed once. Test-Logic-Reset through TMS is entered at the third rising edge after
   the Update-DR falling edge at the earliest, so it always comes after the start.
+  Test-Logic-Reset through TMS from the middle of Shift-DR passes Update-DR on its way, and that
+  update acts on the bits shifted so far, as for a scan cut short (see `REG_ACCESS`_). Cut 1 to 7
+  bits short, it starts nothing, and the rejected flag that its start bit may set is cleared by the
+  reset.
 * A TAP reset between these two bounds has one of the two outcomes, never both, and the access is
   never performed twice.
 
@@ -936,9 +1117,43 @@ access across such a reset:
 * After resets of both domains together, the core state is reset and the host starts the access
   again.
 
-A host that never starts while an access is outstanding never sees rejected, and its access
-succeeded exactly when the capture shows ready 1, error 0 and lost 0. Collar window
-reads through the TAP wait for the collar's answer like APB reads.
+A host that never starts while an access is outstanding and always shifts the key never sees
+rejected, and its access succeeded exactly when the capture shows ready 1, error 0 and lost 0.
+Collar window reads through the TAP wait for the collar's answer like APB reads.
+
+Scan time
+~~~~~~~~~
+
+We compare the TCK cycles needed to read every collar's result by one network scan with those of
+one REG_ACCESS read of COLLAR_STATUS per collar. Both start in Run-Test/Idle with NETWORK loaded
+and every SIB closed, so the IR scan is common to both and left out. A DR scan of ``N`` bits from
+Run-Test/Idle passes Select-DR-Scan, Capture-DR, ``N`` cycles in Shift-DR with TMS high in the
+last, Exit1-DR, Update-DR and Run-Test/Idle, which is ``N + 5`` TCK cycles.
+
+* Network. Three scans open the segments, each one level deeper: 3 bits (collar SIB), ``3 + B``
+  bits (every bank SIB) and ``3 + B + NUM_COLLARS`` bits (every collar SIB). The reading scan is
+  ``3 + B + 5 NUM_COLLARS`` bits, and it shifts the same configuration back in, so every later
+  read is that one scan.
+* REG_ACCESS. One scan of 3 bits opens the access SIB. A start scan of 61 bits starts the read of
+  collar 0. Each of ``NUM_COLLARS`` polling scans of 61 bits returns one collar's COLLAR_STATUS and
+  starts the read of the next collar (the last starts nothing). The protocol does not bound the
+  time until the core's answer is held at the TAP side. We assume that it is held when the host
+  spends 3 more cycles in Run-Test/Idle before each polling scan, so that its capture comes at the
+  seventh rising edge of TCK after the Update-DR falling edge, with TCK at 50 MHz, ``clk`` at 450
+  MHz and no APB transfer in progress. A polling scan that comes earlier shows ready 0 and is
+  repeated. A polling scan then costs 69 cycles.
+
+========================================  ========  ========
+TCK cycles                                Build 0   Build 4
+========================================  ========  ========
+Network, opening scans                    44        104
+Network, reading scan                     90        336
+REG_ACCESS, opening scan                  8         8
+REG_ACCESS, start and polling scans       1,170     4,482
+========================================  ========  ========
+
+Once the segments are open, a network read takes about 13 times fewer TCK cycles than the reads
+through REG_ACCESS on both builds.
 
 Both masters on the register file
 ---------------------------------
@@ -1356,6 +1571,18 @@ Event and W1C clear of the same INT_STATUS or ERR_STATUS bit    Bit stays set.
 Shadow write during a run                                       Shadow changes, running test does not.
 RUN and shadow write in one cycle (two masters)                 RUN latches the shadow with or without the write (order free).
 TAP start while an access is outstanding                        Rejected, outstanding access unaffected.
+TAP start with a wrong key                                      Nothing performed. Next capture shows rejected 1 and error 1.
+TAP start with a wrong key while an access is outstanding       Nothing performed, outstanding access unaffected. Next capture shows rejected 1 and error 1, with the result if it has arrived.
+TAP start in the scan that closes the access SIB                Performed. The result waits, and the first capture after reopening returns it (ready 1, lost 0).
+Scan that opens the access SIB                                  REG_ACCESS neither captured nor updated. A result, rejected flag or lost report waits.
+Scans with the access SIB closed, instruction changes           REG_ACCESS holds its bits and starts nothing. A result, rejected flag or lost report waits.
+Scan 1 to 7 bits short or long with REG_ACCESS on the path      Starts nothing (rejected start if the start bit is 1). SIBs and TDRs keep the shifted bits, recovery is a TAP reset.
+Scan with no shift (Capture-DR to Exit1-DR)                     Every element on the path updates with its captured bits, SIBs stay as they were, REG_ACCESS makes a rejected start if ready was 1.
+Test-Logic-Reset through TMS from mid Shift-DR                  Update-DR acts on the bits shifted so far, then every SIB closes and the rejected flag clears. Cut 1 to 7 bits short, nothing is performed.
+TAP reset in Shift-DR with segments open                        Every SIB closed, every flag cleared, no update by ``trst_n``. The next NETWORK scan is 3 bits (NETWORK loaded again).
+Core reset with the collar segment open                         Network and configuration unchanged. Results captured 0 from the fifth TCK edge, old or 0 before.
+Collar result changing at a capture                             That collar shows all four bits old or all four new. Collars can differ.
+Instruction change with segments open                           Network holds its state. The next NETWORK scan has the same path.
 TAP reset during an access                                      Performed once if the core had started it, else never, result discarded, lost bit set (see `Register access protocol`_).
 TAP reset in Capture-DR before its rising edge                  No capture, held result dropped, next capture shows lost if an access was outstanding or a report pending.
 Core reset during a TAP access                                  Reported lost, also when its answer was on the way, and core state is reset either way. A result already held is kept.

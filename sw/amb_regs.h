@@ -468,26 +468,72 @@
 #define AMB_ECC_COUNT_W                16u
 #define AMB_ECC_COUNT_MAX              0xFFFFu
 
-/* TAP instructions and data registers */
+/* TAP instructions */
 #define AMB_IR_W                   4u
 #define AMB_IR_IDCODE              0x2u
-#define AMB_IR_REG_ACCESS          0x8u
-#define AMB_IR_STATUS              0x9u
+#define AMB_IR_NETWORK             0xAu
 #define AMB_IR_BYPASS              0xFu
-#define AMB_TAP_ACCESS_W           50u
-#define AMB_TAP_STATUS_W           32u
 
-#define AMB_TAP_IN_START           (1ull << 0)
-#define AMB_TAP_IN_WRITE           (1ull << 1)
-#define AMB_TAP_IN_ADDR_POS        2u
-#define AMB_TAP_IN_WDATA_POS       18u
-#define AMB_TAP_OUT_READY          (1ull << 0)
-#define AMB_TAP_OUT_ERROR          (1ull << 1)
-#define AMB_TAP_OUT_REJECTED       (1ull << 2)
-#define AMB_TAP_OUT_LOST           (1ull << 3)
-#define AMB_TAP_OUT_RDATA_POS      18u
-#define AMB_TAP_STATUS_INT_POS     16u
-#define AMB_TAP_STATUS_INT_W       8u
-#define AMB_TAP_STATUS_CORE_UP     (1u << 31)
+/* Access network: REG_ACCESS TDR, shifted in (64-bit image) */
+#define AMB_NET_ACCESS_W           58u
+#define AMB_NET_IN_START           (1ull << 0)
+#define AMB_NET_IN_KEY_POS         1u
+#define AMB_NET_KEY_W              8u
+#define AMB_NET_KEY                0x4Bu
+#define AMB_NET_IN_WRITE           (1ull << 9)
+#define AMB_NET_IN_ADDR_POS        10u
+#define AMB_NET_IN_ADDR_W          16u
+#define AMB_NET_IN_WDATA_POS       26u
+#define AMB_NET_IN_KEYED_START     (AMB_NET_IN_START | ((uint64_t)AMB_NET_KEY << AMB_NET_IN_KEY_POS))
+
+/* REG_ACCESS TDR, captured */
+#define AMB_NET_OUT_READY          (1ull << 0)
+#define AMB_NET_OUT_ERROR          (1ull << 1)
+#define AMB_NET_OUT_REJECTED       (1ull << 2)
+#define AMB_NET_OUT_LOST           (1ull << 3)
+#define AMB_NET_OUT_RDATA_POS      26u
+
+/* STATUS TDR */
+#define AMB_NET_STATUS_W           32u
+#define AMB_NET_STATUS_INT_POS     16u
+#define AMB_NET_STATUS_INT_W       8u
+#define AMB_NET_STATUS_CORE_UP     (1u << 31)
+
+/* Collar result TDR, COLLAR_STATUS bits 3:0 */
+#define AMB_NET_RESULT_W           4u
+#define AMB_NET_RESULT_DONE        (1u << 0)
+#define AMB_NET_RESULT_FAIL        (1u << 1)
+#define AMB_NET_RESULT_REPAIR_NEEDED  (1u << 2)
+#define AMB_NET_RESULT_NOT_REPAIRABLE (1u << 3)
+
+/* Path: collar, status and access SIB from the TDO side */
+#define AMB_NET_ROOT_SIBS          3u
+#define AMB_NET_BANK_SIZE          8u
+#define AMB_NET_BANKS(n)           (((unsigned)(n) + AMB_NET_BANK_SIZE - 1u) / AMB_NET_BANK_SIZE)
+#define AMB_NET_SIB_COLLAR_POS     0u
+
+/* Scan length; collar_len is the collar segment's length, 0 while the collar SIB is closed */
+#define AMB_NET_SCAN_LEN(collar_len, status_open, access_open) \
+  (AMB_NET_ROOT_SIBS + (unsigned)(collar_len) + ((status_open) ? AMB_NET_STATUS_W : 0u) + \
+   ((access_open) ? AMB_NET_ACCESS_W : 0u))
+
+/* Collar segment lengths of n collars: banks closed, banks open, every collar SIB open */
+#define AMB_NET_COLLAR_LEN_BANKS(n)   AMB_NET_BANKS(n)
+#define AMB_NET_COLLAR_LEN_SIBS(n)    (AMB_NET_BANKS(n) + (unsigned)(n))
+#define AMB_NET_COLLAR_LEN_RESULTS(n) \
+  (AMB_NET_BANKS(n) + (unsigned)(n) * (1u + AMB_NET_RESULT_W))
+
+/* Scan bits with every collar result open; b bank, c collar, k result bit */
+#define AMB_NET_FULL_BANK_LEN      (1u + AMB_NET_BANK_SIZE * (1u + AMB_NET_RESULT_W))
+#define AMB_NET_BANK_SIB_POS(b)    (1u + AMB_NET_FULL_BANK_LEN * (unsigned)(b))
+#define AMB_NET_COLLAR_SIB_POS(c) \
+  (AMB_NET_BANK_SIB_POS((unsigned)(c) / AMB_NET_BANK_SIZE) + 1u + \
+   (1u + AMB_NET_RESULT_W) * ((unsigned)(c) % AMB_NET_BANK_SIZE))
+#define AMB_NET_RESULT_POS(c, k)   (AMB_NET_COLLAR_SIB_POS(c) + 1u + (unsigned)(k))
+
+/* Status and access SIBs follow the collar segment; their TDR bits follow each SIB */
+#define AMB_NET_SIB_STATUS_POS(collar_len)  (1u + (unsigned)(collar_len))
+#define AMB_NET_SIB_ACCESS_POS(collar_len, status_open) \
+  (AMB_NET_SIB_STATUS_POS(collar_len) + 1u + ((status_open) ? AMB_NET_STATUS_W : 0u))
 
 #endif

@@ -21,8 +21,11 @@ Block diagram
              |                        |               ^           |              |
    +---------v------------------------v---------------+-----------v--------------v----------+
    | amb_hub                                                                                 |
-   |   amb_tap --> amb_tap_bridge --+                                                        |
-   |   (tck domain)  four-phase     +--> amb_apb_regs + amb_status --> irq, status           |
+   |   amb_tap --> amb_tap_network (SIBs, TDRs, collar results) <-- COLLAR_STATUS            |
+   |   (tck domain)      | REG_ACCESS capture, start, key error, payload                     |
+   |                     v                                                                   |
+   |   amb_tap_bridge --------------+                                                        |
+   |   four-phase                   +--> amb_apb_regs + amb_status --> irq, status           |
    |                                |      | run_cfg, commands, program store port          |
    |                                |      v                                                 |
    |                                |   amb_scheduler --- amb_prog_store (built-in + 64)    |
@@ -53,9 +56,10 @@ Block diagram
 Clocks and resets
 -----------------
 
-Everything runs on the 450 MHz ``clk`` except the TAP controller and its shift registers, which run
+Everything runs on the 450 MHz ``clk`` except the TAP controller and the access network, which run
 on the 50 MHz ``tck``. The only crossings are the four-phase request and acknowledge of the TAP
-register access and the STATUS snapshot, both through the ``amb_sync`` wrapper. Each domain has its
+register access, the STATUS snapshot and the collar results, all through the ``amb_sync``
+wrapper. Each domain has its
 own active-low asynchronous reset. Core flops use ``amb_rst_sync``, so assertion is immediate and
 release is synchronized. The TAP controller is the exception and resets straight from ``trst_n``,
 because it must follow TMS from the first TCK edge after the release. That release is a
@@ -67,7 +71,7 @@ Partition
 ========================  =======  ========================================================================================================================
 Unit                      Sits in  Modules
 ========================  =======  ========================================================================================================================
-Access and registers      hub      amb_tap, amb_tap_bridge, amb_apb_regs, amb_apb_access, amb_apb_command, amb_apb_read, amb_apb_pkg, amb_status
+Access and registers      hub      amb_tap, amb_tap_network, amb_sib, amb_tap_bridge, amb_apb_regs, amb_apb_access, amb_apb_command, amb_apb_read, amb_apb_pkg, amb_status
 Scheduler and sequencers  hub      amb_scheduler, amb_sched_groups, amb_sched_start, amb_march_seq, amb_prog_store
 Failure FIFO              hub      amb_fail_fifo
 Repair and fuses          hub      amb_repair_ctrl, amb_fuse_load, amb_fuse_program, amb_fuse_ctrl, amb_crc32
@@ -85,6 +89,35 @@ The configuration package defines one ``amb_cfg_t`` per build, and every unit ta
 or its own shape from it. Functional and macro port structs and the link structs are type
 parameters. Storage above 4,096 bits goes through ``amb_ram_1r1w``: the failure FIFO (64 records
 of 195 bits) and the fault tables of the larger collars. The program store is 64 entries of 64 bits in flops.
+
+Access network
+--------------
+
+The access network replaces the flat REG_ACCESS and STATUS registers of the TAP. It sits in the hub,
+in the TCK domain, in ``amb_tap_network``, which generates its SIBs (``amb_sib``), the REG_ACCESS and
+STATUS TDRs and one result TDR per collar from the configuration. The collars get no TCK and stay
+single-clock, because COLLAR_STATUS already lives in the hub. Its bits come into the network
+unsynchronized, and each collar's four bits pass a two-stage ``amb_sync`` and the same
+two-sample agreement as the STATUS word.
+
+Each SIB's input multiplexer feeds its own shift flop, and the SIB's bit sits on the TDO side of its
+segment, so every hop of the path is flop, multiplexer, flop, whatever is open. Every SIB and TDR
+latches an on-path flag at Capture-DR, and that flag, never a SIB's update flop, gates capture,
+shift and update. The REG_ACCESS start, the key check and the payload are therefore fixed for the
+whole scan, also in a scan that closes the access SIB. A result TDR has no update, so it can use its
+collar SIB's flag and update flop, which are steady from Capture-DR to Update-DR.
+
+What changed around it:
+
+* ``amb_tap`` keeps the controller, the IR and IDCODE and BYPASS. It decodes NETWORK and drives the
+  network's capture, shift and update strobes in those states, and its falling-edge TDO flop takes
+  the collar SIB's shift flop. The shared 50-bit data shift register and the REG_ACCESS and STATUS
+  decodes are gone.
+* ``amb_tap_bridge`` takes the capture, the start and the key error of REG_ACCESS from the network,
+  already gated by the flag, and the payload from the new field positions. A key error sets the
+  rejected flag as a start during an outstanding access does. The handshake, the owed record, the
+  lost report and the STATUS synchronizer are unchanged.
+* ``amb_hub`` wires every collar's COLLAR_STATUS bits 3:0 to the network.
 
 Links
 -----
@@ -323,7 +356,25 @@ Scrub pass                      ``depth x (read_lat + 2 + rate)`` cycles    fixe
 Power-up repair                 at most 4,096 cycles                        701-bit chain moved with valid bits, four fuse reads in flight
 Redundancy                      97% of allocator-repairable maps            stored fault vectors, must-repair during the test, coverage check
 ECC read path                   macro to decoder register in one cycle      decoder in front of one new register, ``make synth`` path check at the slow corner
+TAP path hop                    flop, multiplexer, flop within 20 ns        SIB bit on the TDO side of its segment, on-path flags latched at Capture-DR
+Access network flops            22 per collar, about 1,600 on 64 collars    table below, ``make synth`` of the hub on builds 0 and 4
 ==============================  ==========================================  ======================================================
+
+Access network flops on TCK. A result TDR uses its collar SIB's flag. The TAP controller and the
+TCK side of the bridge come on top of these and do not change with the collar count.
+
+=====================================  =========  =======  =======
+Flops                                  Each       Build 0  Build 4
+=====================================  =========  =======  =======
+Collar SIB                             2          32       128
+Result TDR                             4          64       256
+Result synchronizer, two stages        8          128      512
+Result agreement, previous and taken   8          128      512
+Root and bank SIBs                     2          10       22
+On-path flags, SIBs and two TDRs       1          23       77
+REG_ACCESS and STATUS shift flops      58 + 32    90       90
+Total                                             475      1,597
+=====================================  =========  =======  =======
 
 Key-on schedule of the default build. The group widths are 152, 132, 74, 114, 97, 98, 96 and 64
 bits against a budget of 512, with four slots. March C- takes ``10 x depth`` cycles per collar.

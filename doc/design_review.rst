@@ -7,7 +7,8 @@ as operations meeting on the same state, full queues, and errors and resets in m
 recomputed its budgets. Each finding below is a failing case shown step by step.
 Every fix of the first review (DR-01 to DR-12) is in the architecture and in the interface
 specification. The five cases of the second review (DR-13 to DR-17) are settled in the interface
-specification, and each has its test.
+specification, and each has its test. The review of the access network (DR-29 to DR-32) found no
+high-severity fault, and its fixes are in the interface specification and the architecture.
 
 Tests are named as in the test lists (``dv/tests/cases/*.list``, run by ``make test``) or by their
 unit testbench under ``dv/unit``, and the formal proofs by their task in ``dv/formal``.
@@ -310,3 +311,45 @@ interface specification.
        one that comes after the scrub has ended is.
      - ``scrub_demand_dups`` (corrected reads of the scrubbed word returning during and after its
        scrub, demand counts exact)
+   * - DR-29
+     - With the access SIB open, a host scan one bit short landed the SIB's 1 on the start bit and
+       moved every field one place, so a read of SHAPE0 at 0x418 became a write to FIFO_POP at
+       0x830. A Test-Logic-Reset through TMS from the middle of Shift-DR passes Update-DR and
+       committed the same. The flat register started only when a captured bit happened to be 1.
+     - medium
+     - REG_ACCESS carries the key 0x4B in bits 8:1 beside the start bit. The key has no period
+       shorter than 8 bits, so a scan 1 to 7 bits short or long starts nothing. A start with a wrong
+       key performs nothing and is reported as a rejected start.
+     - ``net_wrong_length`` (scans one and two bits short and long with the access SIB open, no
+       access performed and rejected reported; Test-Logic-Reset through TMS from mid Shift-DR, no
+       access performed and rejected 0 after the reset)
+   * - DR-30
+     - A scan that started an access and closed the access SIB lost it. The SIB's update flop fell
+       at the Update-DR falling edge, the request logic saw the segment closed at the next rising
+       edge and raised nothing, and the next capture reported a lost access with no reset. With
+       REG_ACCESS holding its bits off the path, the reopening scan could raise the old access.
+     - medium
+     - Every SIB and TDR latches its own on-path flag at Capture-DR, and that flag gates capture,
+       update, the start, the key check and the payload.
+     - ``net_close_on_start`` (a read and a write started in the scan that closes the access SIB,
+       performed once, the poll after reopening shows ready 1 and lost 0, and the reopening scan
+       starts nothing)
+   * - DR-31
+     - A capture of the collar results in the first TCK edges after a core reset showed the results
+       from before the reset, because of the synchronizer and the agreement, where the plan said
+       they capture 0. A bit-exact model failed.
+     - low
+     - The results follow the STATUS rule. A capture at the fifth rising edge of TCK after the reset
+       or later shows 0, and an earlier one shows each collar's old value or 0, both accepted by the
+       model.
+     - ``net_core_reset`` (a core reset with the collar segment open and captures in the first scans
+       after it)
+   * - DR-32
+     - The area figure of about 20 flops per collar and 1,300 on 64 collars left out the agreement
+       flops, the bank and root SIBs, the on-path flags and the separate REG_ACCESS and STATUS
+       shift flops.
+     - low
+     - Restated as 22 flops per collar and about 1,600 on the 64-collar build, itemized in the
+       architecture's budgets.
+     - ``make synth BUILD=0`` and ``BUILD=4`` with ``SYNTH_UNIT=hub``, TCK-domain flop count
+       recorded

@@ -1573,7 +1573,7 @@ RUN and shadow write in one cycle (two masters)                 RUN latches the 
 TAP start while an access is outstanding                        Rejected, outstanding access unaffected.
 TAP start with a wrong key                                      Nothing performed. Next capture shows rejected 1 and error 1.
 TAP start with a wrong key while an access is outstanding       Nothing performed, outstanding access unaffected. Next capture shows rejected 1 and error 1, with the result if it has arrived.
-TAP start in the scan that closes the access SIB                Performed. The result waits, and the first capture after reopening returns it (ready 1, lost 0).
+TAP start in the scan that closes the access SIB                Performed. The result waits, and the first capture after reopening returns it once it has arrived (ready 1, lost 0).
 Scan that opens the access SIB                                  REG_ACCESS neither captured nor updated. A result, rejected flag or lost report waits.
 Scans with the access SIB closed, instruction changes           REG_ACCESS holds its bits and starts nothing. A result, rejected flag or lost report waits.
 Scan 1 to 7 bits short or long with REG_ACCESS on the path      Starts nothing (rejected start if the start bit is 1). SIBs and TDRs keep the shifted bits, recovery is a TAP reset.

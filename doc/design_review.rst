@@ -321,7 +321,7 @@ interface specification.
        shorter than 8 bits, so a scan 1 to 7 bits short or long starts nothing. A start with a wrong
        key performs nothing and is reported as a rejected start.
      - ``net_wrong_length`` (scans one and two bits short and long with the access SIB open, no
-       access performed and rejected reported; Test-Logic-Reset through TMS from Shift-DR 1 to 7
+       access performed and rejected reported, and Test-Logic-Reset through TMS from Shift-DR 1 to 7
        bits before the end, no access performed and rejected 0 after the reset)
    * - DR-30
      - A scan that started an access and closed the access SIB lost it. The SIB's update flop fell

@@ -1,5 +1,7 @@
 ../common/amb_sync.sv
 ../common/amb_rst_sync.sv
+amb_sib.sv
+amb_tap_network.sv
 amb_tap.sv
 amb_tap_bridge.sv
 amb_status.sv

@@ -67,13 +67,22 @@ module amb_hub
       .q    (keyon_strap)
   );
 
-  // TAP AND BRIDGE
+  // TAP, ACCESS NETWORK AND BRIDGE
   logic tap_reset;
+  logic dr_capture;
+  logic dr_shift;
+  logic dr_update;
+  logic network_tdo;
   logic access_capture;
-  logic access_update;
-  logic [TAP_ACCESS_W-1:0] access_shift;
-  logic [TAP_ACCESS_W-1:0] access_capture_value;
-  logic [TAP_STATUS_W-1:0] status_capture_value;
+  logic access_start;
+  logic access_key_error;
+  logic [NET_ACCESS_W-1:0] access_shift;
+  logic [NET_ACCESS_W-1:0] access_capture_value;
+  logic [NET_STATUS_W-1:0] status_capture_value;
+  logic [MAX_COLLARS-1:0][NET_RESULT_W-1:0] collar_result;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NET_ROOT_SIBS+NET_MAX_BANKS+MAX_COLLARS-1:0] sib_open;  // for benches and formal only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic tap_req;
   logic tap_write;
   logic [APB_ADDR_W-1:0] tap_addr;
@@ -81,23 +90,43 @@ module amb_hub
   logic tap_done;
   logic [31:0] tap_rdata;
   logic tap_error;
-  logic [TAP_STATUS_W-1:0] status_word;
+  logic [NET_STATUS_W-1:0] status_word;
 
   amb_tap #(
       .IDCODE(CFG.idcode)
   ) u_tap (
+      .tck        (tck),
+      .trst_n     (trst_n),
+      .tms        (tms),
+      .tdi        (tdi),
+      .tdo        (tdo),
+      .tdo_en     (tdo_en),
+      .tap_reset  (tap_reset),
+      .dr_capture (dr_capture),
+      .dr_shift   (dr_shift),
+      .dr_update  (dr_update),
+      .network_tdo(network_tdo)
+  );
+
+  amb_tap_network #(
+      .NUM_COLLARS(N)
+  ) u_tap_network (
       .tck                 (tck),
       .trst_n              (trst_n),
-      .tms                 (tms),
-      .tdi                 (tdi),
-      .tdo                 (tdo),
-      .tdo_en              (tdo_en),
       .tap_reset           (tap_reset),
+      .dr_capture          (dr_capture),
+      .dr_shift            (dr_shift),
+      .dr_update           (dr_update),
+      .tdi                 (tdi),
+      .tdo                 (network_tdo),
       .access_capture      (access_capture),
-      .access_update       (access_update),
+      .access_start        (access_start),
+      .access_key_error    (access_key_error),
       .access_shift        (access_shift),
       .access_capture_value(access_capture_value),
-      .status_capture_value(status_capture_value)
+      .status_capture_value(status_capture_value),
+      .collar_result       (collar_result),
+      .sib_open            (sib_open)
   );
 
   amb_tap_bridge u_tap_bridge (
@@ -105,7 +134,8 @@ module amb_hub
       .trst_n              (trst_n),
       .tap_reset           (tap_reset),
       .access_capture      (access_capture),
-      .access_update       (access_update),
+      .access_start        (access_start),
+      .access_key_error    (access_key_error),
       .access_shift        (access_shift),
       .access_capture_value(access_capture_value),
       .status_capture_value(status_capture_value),
@@ -437,6 +467,16 @@ module amb_hub
         collar_repair_needed[i]  <= rsp[i].repair_needed;
         collar_not_repairable[i] <= rsp[i].not_repairable;
       end
+    end
+  end
+
+  // COLLAR RESULTS TO THE NETWORK
+  // The same bits as COLLAR_STATUS, each a flop of the core domain
+  always_comb begin
+    for (int i = 0; i < int'(MAX_COLLARS); i++) begin
+      collar_result[i] = {
+        collar_not_repairable[i], collar_repair_needed[i], collar_fail[i], collar_done[i]
+      };
     end
   end
 

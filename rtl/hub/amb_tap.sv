@@ -1,21 +1,20 @@
-// IEEE 1149.1 TAP controller with IDCODE, BYPASS, register access and status data registers.
+// IEEE 1149.1 TAP controller with IDCODE, BYPASS and the access network instruction.
 module amb_tap
   import amb_pkg::*;
 #(
     parameter logic [31:0] IDCODE = 32'h1A3B_1001
 ) (
-    input  logic                    tck,
-    input  logic                    trst_n,
-    input  logic                    tms,
-    input  logic                    tdi,
-    output logic                    tdo,
-    output logic                    tdo_en,
-    output logic                    tap_reset,
-    output logic                    access_capture,
-    output logic                    access_update,
-    output logic [TAP_ACCESS_W-1:0] access_shift,
-    input  logic [TAP_ACCESS_W-1:0] access_capture_value,
-    input  logic [TAP_STATUS_W-1:0] status_capture_value
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
+    output logic tap_reset,
+    output logic dr_capture,
+    output logic dr_shift,
+    output logic dr_update,
+    input  logic network_tdo
 );
 
   typedef enum logic [3:0] {
@@ -38,14 +37,16 @@ module amb_tap
   } tap_state_e;
 
   localparam logic [IR_W-1:0] IrCaptureValue = 4'b0001;
+  localparam int unsigned IdcodeW = 32;
 
   tap_state_e state;
   tap_state_e state_next;
   logic [IR_W-1:0] ir_shift;
   logic [IR_W-1:0] instruction;
-  logic [TAP_ACCESS_W-1:0] dr_shift;
-  logic [TAP_ACCESS_W-1:0] dr_capture;
-  logic [TAP_ACCESS_W-1:0] dr_shifted;
+  logic network;
+  logic [IdcodeW-1:0] data_shift;
+  logic [IdcodeW-1:0] data_capture;
+  logic [IdcodeW-1:0] data_shifted;
 
   // CONTROLLER STATE
   always_comb begin
@@ -99,38 +100,34 @@ module amb_tap
   end
 
   // DATA REGISTERS
-  // One shift register serves every data register; its length follows the instruction.
-  always_comb begin
-    unique case (instruction)
-      IR_IDCODE: dr_capture = TAP_ACCESS_W'(IDCODE);
-      IR_REG_ACCESS: dr_capture = access_capture_value;
-      IR_STATUS: dr_capture = TAP_ACCESS_W'(status_capture_value);
-      default: dr_capture = '0;
-    endcase
-  end
+  // IDCODE and BYPASS share one shift register, whose length follows the instruction. The network
+  // keeps its own registers.
+  assign data_capture = (instruction == IR_IDCODE) ? IDCODE : '0;
 
   always_comb begin
-    dr_shifted = '0;
-    unique case (instruction)
-      IR_IDCODE, IR_STATUS: dr_shifted[31:0] = {tdi, dr_shift[31:1]};
-      IR_REG_ACCESS: dr_shifted = {tdi, dr_shift[TAP_ACCESS_W-1:1]};
-      default: dr_shifted[0] = tdi;
-    endcase
+    data_shifted = '0;
+    if (instruction == IR_IDCODE) begin
+      data_shifted = {tdi, data_shift[IdcodeW-1:1]};
+    end else begin
+      data_shifted[0] = tdi;
+    end
   end
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      dr_shift <= '0;
+      data_shift <= '0;
     end else if (state == TAP_CAPTURE_DR) begin
-      dr_shift <= dr_capture;
+      data_shift <= data_capture;
     end else if (state == TAP_SHIFT_DR) begin
-      dr_shift <= dr_shifted;
+      data_shift <= data_shifted;
     end
   end
 
-  assign access_capture = (state == TAP_CAPTURE_DR) && (instruction == IR_REG_ACCESS);
-  assign access_update  = (state == TAP_UPDATE_DR) && (instruction == IR_REG_ACCESS);
-  assign access_shift   = dr_shift;
+  // ACCESS NETWORK
+  assign network    = instruction == IR_NETWORK;
+  assign dr_capture = (state == TAP_CAPTURE_DR) && network;
+  assign dr_shift   = (state == TAP_SHIFT_DR) && network;
+  assign dr_update  = (state == TAP_UPDATE_DR) && network;
 
   // TEST DATA OUTPUT
   always_ff @(negedge tck or negedge trst_n) begin
@@ -140,7 +137,7 @@ module amb_tap
     end else begin
       unique case (state)
         TAP_SHIFT_IR: tdo <= ir_shift[0];
-        TAP_SHIFT_DR: tdo <= dr_shift[0];
+        TAP_SHIFT_DR: tdo <= network ? network_tdo : data_shift[0];
         default:      tdo <= 1'b0;
       endcase
       tdo_en <= (state == TAP_SHIFT_IR) || (state == TAP_SHIFT_DR);
@@ -155,8 +152,14 @@ module amb_tap
 
   // Lint counts the disable iff below as a synchronous use of the reset.
   /* verilator lint_off SYNCASYNCNET */
-  a_capture_update_exclusive :
-  assert property (@(posedge tck) disable iff (!trst_n) !(access_capture && access_update));
+  a_network_one_phase :
+  assert property (@(posedge tck) disable iff (!trst_n) $onehot0(
+      {dr_capture, dr_shift, dr_update}
+  ));
+
+  a_network_only_selected :
+  assert property (@(posedge tck) disable iff (!trst_n)
+      dr_capture || dr_shift || dr_update |-> instruction == IR_NETWORK);
 
   a_instruction_reset :
   assert property (@(posedge tck) disable iff (!trst_n) tap_reset |=> instruction == IR_IDCODE);

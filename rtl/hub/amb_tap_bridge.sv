@@ -7,10 +7,11 @@ module amb_tap_bridge
     input logic trst_n,
     input logic tap_reset,
     input logic access_capture,
-    input logic access_update,
-    input logic [TAP_ACCESS_W-1:0] access_shift,
-    output logic [TAP_ACCESS_W-1:0] access_capture_value,
-    output logic [TAP_STATUS_W-1:0] status_capture_value,
+    input logic access_start,
+    input logic access_key_error,
+    input logic [NET_ACCESS_W-1:0] access_shift,
+    output logic [NET_ACCESS_W-1:0] access_capture_value,
+    output logic [NET_STATUS_W-1:0] status_capture_value,
     // Core side
     input logic clk,
     input logic rst_n,  // core reset, release already synchronized to clk
@@ -21,7 +22,7 @@ module amb_tap_bridge
     input logic tap_done,
     input logic [31:0] tap_rdata,
     input logic tap_error,
-    input logic [TAP_STATUS_W-1:0] status_word
+    input logic [NET_STATUS_W-1:0] status_word
 );
 
   localparam int unsigned SyncStages = 2;
@@ -60,9 +61,9 @@ module amb_tap_bridge
   logic access_write;
   logic [APB_ADDR_W-1:0] access_addr;
   logic [31:0] access_wdata;
-  logic [TAP_STATUS_W-1:0] status_tck;
-  logic [TAP_STATUS_W-1:0] status_previous;
-  logic [TAP_STATUS_W-1:0] status_stable;
+  logic [NET_STATUS_W-1:0] status_tck;
+  logic [NET_STATUS_W-1:0] status_previous;
+  logic [NET_STATUS_W-1:0] status_stable;
 
   // Core domain
   logic req_core;
@@ -102,7 +103,7 @@ module amb_tap_bridge
       .q    (ack_tck)
   );
 
-  assign start = access_update && access_shift[0];
+  assign start = access_start;
   assign outstanding = pending || (link_state == LINK_REQUEST) || held;
   assign taken = access_capture && (held || lost_pending);
   assign dropped = owed && !outstanding && !lost_pending && !access_capture && tap_warm[SyncStages-1];
@@ -130,7 +131,8 @@ module amb_tap_bridge
         rejected <= 1'b0;
       end
 
-      if (start && outstanding) begin
+      // A start with a wrong key performs nothing and is reported as rejected.
+      if ((start && outstanding) || access_key_error) begin
         rejected <= 1'b1;
       end else if (start) begin
         pending <= 1'b1;
@@ -172,9 +174,9 @@ module amb_tap_bridge
   // dropped while it crosses the synchronizer, and must then perform the access that was issued.
   always_ff @(posedge tck) begin
     if (start && !outstanding) begin
-      access_write <= access_shift[1];
-      access_addr  <= access_shift[2+:APB_ADDR_W];
-      access_wdata <= access_shift[18+:32];
+      access_write <= access_shift[NET_IN_WRITE];
+      access_addr  <= access_shift[NET_IN_ADDR_LSB+:APB_ADDR_W];
+      access_wdata <= access_shift[NET_IN_WDATA_LSB+:32];
     end
   end
 
@@ -223,17 +225,17 @@ module amb_tap_bridge
   // Capture value
   always_comb begin
     access_capture_value = '0;
-    access_capture_value[0] = held;
-    access_capture_value[1] = (held && held_error) || rejected;
-    access_capture_value[2] = rejected;
-    access_capture_value[3] = (held && held_lost) || lost_pending;
-    access_capture_value[18+:32] = held ? held_rdata : '0;
+    access_capture_value[NET_OUT_READY] = held;
+    access_capture_value[NET_OUT_ERROR] = (held && held_error) || rejected;
+    access_capture_value[NET_OUT_REJECTED] = rejected;
+    access_capture_value[NET_OUT_LOST] = (held && held_lost) || lost_pending;
+    access_capture_value[NET_OUT_RDATA_LSB+:32] = held ? held_rdata : '0;
   end
 
   // Status word
   // Bits cross one by one, so a word is taken only when two samples agree, to avoid a torn field.
   amb_sync #(
-      .WIDTH (TAP_STATUS_W),
+      .WIDTH (NET_STATUS_W),
       .STAGES(SyncStages)
   ) u_status_sync (
       .clk  (tck),

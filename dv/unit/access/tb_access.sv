@@ -1,4 +1,4 @@
-// Unit testbench of the TAP, the TCK-to-core bridge and the APB register file.
+// Unit testbench of the TAP, the access network, the TCK-to-core bridge and the APB register file.
 `timescale 1ps / 1ps
 
 module tb_access
@@ -23,6 +23,12 @@ module tb_access
   localparam int unsigned CapError = 1;
   localparam int unsigned CapRejected = 2;
   localparam int unsigned CapLost = 3;
+  localparam int unsigned CapRdata = 26;
+
+  // Access network
+  localparam int unsigned NumBanks = (NumCollars + 7) / 8;
+  localparam int unsigned ScanMax = 1024;
+  localparam logic [7:0] AccessKey = 8'h4B;
 
   // DUT PINS
   logic clk = 1'b0;
@@ -48,12 +54,19 @@ module tb_access
 
   // Internal links
   logic tap_reset;
+  logic dr_capture;
+  logic dr_shift;
+  logic dr_update;
+  logic network_tdo;
   logic access_capture;
-  logic access_update;
-  logic [TAP_ACCESS_W-1:0] access_shift;
-  logic [TAP_ACCESS_W-1:0] access_capture_value;
-  logic [TAP_STATUS_W-1:0] status_capture_value;
-  logic [TAP_STATUS_W-1:0] status_word;
+  logic access_start;
+  logic access_key_error;
+  logic [NET_ACCESS_W-1:0] access_shift;
+  logic [NET_ACCESS_W-1:0] access_capture_value;
+  logic [NET_STATUS_W-1:0] status_capture_value;
+  logic [NET_STATUS_W-1:0] status_word;
+  logic [MAX_COLLARS-1:0][NET_RESULT_W-1:0] collar_result;
+  logic [NET_ROOT_SIBS+NET_MAX_BANKS+MAX_COLLARS-1:0] sib_open;
   logic tap_req;
   logic tap_write;
   logic [15:0] tap_addr;
@@ -181,26 +194,55 @@ module tb_access
   amb_tap #(
       .IDCODE(CFG.idcode)
   ) u_tap (
+      .tck        (tck),
+      .trst_n     (trst_n),
+      .tms        (tms),
+      .tdi        (tdi),
+      .tdo        (tdo),
+      .tdo_en     (tdo_en),
+      .tap_reset  (tap_reset),
+      .dr_capture (dr_capture),
+      .dr_shift   (dr_shift),
+      .dr_update  (dr_update),
+      .network_tdo(network_tdo)
+  );
+
+  amb_tap_network #(
+      .NUM_COLLARS(NumCollars)
+  ) u_network (
       .tck                 (tck),
       .trst_n              (trst_n),
-      .tms                 (tms),
-      .tdi                 (tdi),
-      .tdo                 (tdo),
-      .tdo_en              (tdo_en),
       .tap_reset           (tap_reset),
+      .dr_capture          (dr_capture),
+      .dr_shift            (dr_shift),
+      .dr_update           (dr_update),
+      .tdi                 (tdi),
+      .tdo                 (network_tdo),
       .access_capture      (access_capture),
-      .access_update       (access_update),
+      .access_start        (access_start),
+      .access_key_error    (access_key_error),
       .access_shift        (access_shift),
       .access_capture_value(access_capture_value),
-      .status_capture_value(status_capture_value)
+      .status_capture_value(status_capture_value),
+      .collar_result       (collar_result),
+      .sib_open            (sib_open)
   );
+
+  always_comb begin
+    for (int c = 0; c < int'(MAX_COLLARS); c++) begin
+      collar_result[c] = {
+        collar_not_repairable[c], collar_repair_needed[c], collar_fail[c], collar_done[c]
+      };
+    end
+  end
 
   amb_tap_bridge u_bridge (
       .tck                 (tck),
       .trst_n              (trst_n),
       .tap_reset           (tap_reset),
       .access_capture      (access_capture),
-      .access_update       (access_update),
+      .access_start        (access_start),
+      .access_key_error    (access_key_error),
       .access_shift        (access_shift),
       .access_capture_value(access_capture_value),
       .status_capture_value(status_capture_value),
@@ -756,9 +798,216 @@ module tb_access
     tdo_value   = tdo;
     tdo_enabled = tdo_en;
     if (trst_n && !tdo_en && tdo !== 1'b0) tdo_idle_high++;
+    model_rising(tms_value, tdi_value, tdo_value);
     tck = 1'b1;
     #(TckHalf);
+    model_falling();
     tck = 1'b0;
+  endtask
+
+  // TAP AND NETWORK MODEL
+  // The controller, the instruction and every SIB, stepped on the bench's own TCK edges. At
+  // Capture-DR it lays out the active path from its SIB states, predicts every SIB and collar
+  // result bit that leaves at TDO, and at Update-DR it takes the SIB states and the REG_ACCESS
+  // start and key from what was shifted in, whatever the scan's length.
+  localparam int StTlr = 0;
+  localparam int StRti = 1;
+  localparam int StSelectDr = 2;
+  localparam int StCaptureDr = 3;
+  localparam int StShiftDr = 4;
+  localparam int StExit1Dr = 5;
+  localparam int StPauseDr = 6;
+  localparam int StExit2Dr = 7;
+  localparam int StUpdateDr = 8;
+  localparam int StSelectIr = 9;
+  localparam int StCaptureIr = 10;
+  localparam int StShiftIr = 11;
+  localparam int StExit1Ir = 12;
+  localparam int StPauseIr = 13;
+  localparam int StExit2Ir = 14;
+  localparam int StUpdateIr = 15;
+
+  typedef enum int {
+    ELEM_ROOT,
+    ELEM_BANK,
+    ELEM_COLLAR,
+    ELEM_RESULT,
+    ELEM_STATUS,
+    ELEM_ACCESS
+  } elem_e;
+
+  int model_state = StTlr;
+  logic [IR_W-1:0] model_ir_shift = '0;
+  logic [IR_W-1:0] model_ir = IR_IDCODE;
+  logic [2:0] model_root = '0;  // collar, status, access from bit 0
+  logic [NET_MAX_BANKS-1:0] model_bank = '0;
+  logic [MAX_COLLARS-1:0] model_collar = '0;
+  int layout_length = 0;
+  elem_e layout_kind[ScanMax];
+  int layout_index[ScanMax];
+  int model_length = 0;
+  elem_e model_kind[ScanMax];
+  int model_index[ScanMax];
+  logic [ScanMax-1:0] model_path = '0;
+  logic [ScanMax-1:0] model_known = '0;
+  int model_tdo_errors = 0;
+  int model_starts = 0;
+  int model_rejects = 0;
+
+  function automatic int tap_next(input int state, input logic tms_value);
+    case (state)
+      StTlr: return tms_value ? StTlr : StRti;
+      StRti: return tms_value ? StSelectDr : StRti;
+      StSelectDr: return tms_value ? StSelectIr : StCaptureDr;
+      StCaptureDr: return tms_value ? StExit1Dr : StShiftDr;
+      StShiftDr: return tms_value ? StExit1Dr : StShiftDr;
+      StExit1Dr: return tms_value ? StUpdateDr : StPauseDr;
+      StPauseDr: return tms_value ? StExit2Dr : StPauseDr;
+      StExit2Dr: return tms_value ? StUpdateDr : StShiftDr;
+      StUpdateDr: return tms_value ? StSelectDr : StRti;
+      StSelectIr: return tms_value ? StTlr : StCaptureIr;
+      StCaptureIr: return tms_value ? StExit1Ir : StShiftIr;
+      StShiftIr: return tms_value ? StExit1Ir : StShiftIr;
+      StExit1Ir: return tms_value ? StUpdateIr : StPauseIr;
+      StPauseIr: return tms_value ? StExit2Ir : StPauseIr;
+      StExit2Ir: return tms_value ? StUpdateIr : StShiftIr;
+      default: return tms_value ? StSelectDr : StRti;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] result_expected(input int c);
+    return {collar_not_repairable[c], collar_repair_needed[c], collar_fail[c], collar_done[c]};
+  endfunction
+
+  function automatic logic [NET_ROOT_SIBS+NET_MAX_BANKS+MAX_COLLARS-1:0] sib_open_expected();
+    return {model_collar, model_bank, model_root};
+  endfunction
+
+  task automatic model_tap_reset();
+    model_state = StTlr;
+    model_ir = IR_IDCODE;
+    model_root = '0;
+    model_bank = '0;
+    model_collar = '0;
+  endtask
+
+  always @(negedge trst_n) model_tap_reset();
+
+  task automatic layout_add(input elem_e kind, input int index);
+    layout_kind[layout_length]  = kind;
+    layout_index[layout_length] = index;
+    layout_length++;
+  endtask
+
+  // Active path from the TDO side, from the model's SIB states
+  task automatic net_layout();
+    layout_length = 0;
+    layout_add(ELEM_ROOT, 0);
+    if (model_root[0]) begin
+      for (int b = 0; b < int'(NumBanks); b++) begin
+        layout_add(ELEM_BANK, b);
+        if (model_bank[b]) begin
+          for (int c = 8 * b; c < 8 * b + 8 && c < int'(NumCollars); c++) begin
+            layout_add(ELEM_COLLAR, c);
+            if (model_collar[c]) for (int k = 0; k < 4; k++) layout_add(ELEM_RESULT, 4 * c + k);
+          end
+        end
+      end
+    end
+    layout_add(ELEM_ROOT, 1);
+    if (model_root[1]) for (int k = 0; k < 32; k++) layout_add(ELEM_STATUS, k);
+    layout_add(ELEM_ROOT, 2);
+    if (model_root[2]) for (int k = 0; k < int'(NET_ACCESS_W); k++) layout_add(ELEM_ACCESS, k);
+  endtask
+
+  // REG_ACCESS and STATUS are checked by the tests, so their captured bits are taken as the
+  // bridge presents them and not compared at TDO.
+  task automatic model_capture();
+    logic [3:0] result;
+    net_layout();
+    model_length = layout_length;
+    model_path   = '0;
+    model_known  = '0;
+    for (int i = 0; i < layout_length; i++) begin
+      model_kind[i]  = layout_kind[i];
+      model_index[i] = layout_index[i];
+      model_known[i] = 1'b1;
+      case (layout_kind[i])
+        ELEM_ROOT:   model_path[i] = model_root[layout_index[i]];
+        ELEM_BANK:   model_path[i] = model_bank[layout_index[i]];
+        ELEM_COLLAR: model_path[i] = model_collar[layout_index[i]];
+        ELEM_RESULT: begin
+          result = result_expected(layout_index[i] / 4);
+          model_path[i] = result[layout_index[i]%4];
+        end
+        ELEM_STATUS: begin
+          model_path[i]  = status_capture_value[layout_index[i]];
+          model_known[i] = 1'b0;
+        end
+        default: begin
+          model_path[i]  = access_capture_value[layout_index[i]];
+          model_known[i] = 1'b0;
+        end
+      endcase
+    end
+  endtask
+
+  task automatic model_update();
+    logic has_access;
+    logic start;
+    logic [7:0] key;
+    has_access = 1'b0;
+    start = 1'b0;
+    key = '0;
+    for (int i = 0; i < model_length; i++) begin
+      case (model_kind[i])
+        ELEM_ROOT: model_root[model_index[i]] = model_path[i];
+        ELEM_BANK: model_bank[model_index[i]] = model_path[i];
+        ELEM_COLLAR: model_collar[model_index[i]] = model_path[i];
+        ELEM_ACCESS: begin
+          has_access = 1'b1;
+          if (model_index[i] == 0) start = model_path[i];
+          if (model_index[i] >= 1 && model_index[i] <= 8) key[model_index[i]-1] = model_path[i];
+        end
+        default: ;
+      endcase
+    end
+    if (has_access && start) begin
+      if (key == AccessKey) model_starts++;
+      else model_rejects++;
+    end
+  endtask
+
+  task automatic model_rising(input logic tms_value, input logic tdi_value, input logic tdo_value);
+    if (!trst_n) begin
+      model_tap_reset();
+      return;
+    end
+    case (model_state)
+      StTlr: model_tap_reset();
+      StCaptureIr: model_ir_shift = 4'b0001;
+      StShiftIr: model_ir_shift = {tdi_value, model_ir_shift[IR_W-1:1]};
+      StUpdateIr: model_ir = model_ir_shift;
+      StCaptureDr: if (model_ir == IR_NETWORK) model_capture();
+      StShiftDr: begin
+        if (model_ir == IR_NETWORK) begin
+          if (model_known[0] && tdo_value !== model_path[0]) begin
+            model_tdo_errors++;
+            $display("%0t ERROR network TDO %b, model %b", $time, tdo_value, model_path[0]);
+          end
+          model_path = model_path >> 1;
+          model_known = model_known >> 1;
+          model_path[model_length-1] = tdi_value;
+          model_known[model_length-1] = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+    model_state = tap_next(model_state, tms_value);
+  endtask
+
+  task automatic model_falling();
+    if (trst_n && model_state == StUpdateDr && model_ir == IR_NETWORK) model_update();
   endtask
 
   task automatic tap_idle(input int steps);
@@ -786,8 +1035,8 @@ module tb_access
     tap_step(1'b0, 1'b0, bit_out);
   endtask
 
-  task automatic tap_shift_dr(input int length, input logic [63:0] value,
-                              output logic [63:0] captured);
+  task automatic tap_shift_dr_wide(input int length, input logic [ScanMax-1:0] value,
+                                   output logic [ScanMax-1:0] captured);
     logic bit_out;
     captured = '0;
     tap_step(1'b1, 1'b0, bit_out);
@@ -803,19 +1052,11 @@ module tb_access
     tap_step(1'b0, 1'b0, bit_out);
   endtask
 
-  // Scan that stops in Update-DR just after the falling edge there, where the access starts
-  task automatic tap_scan_to_update(input logic start, input logic write, input logic [15:0] addr,
-                                    input logic [31:0] data);
-    logic bit_out;
-    logic [63:0] value;
-    value = access_word(start, write, addr, data);
-    tap_step(1'b1, 1'b0, bit_out);
-    tap_step(1'b0, 1'b0, bit_out);
-    tap_step(1'b0, 1'b0, bit_out);
-    for (int i = 0; i < int'(TAP_ACCESS_W); i++) begin
-      tap_step(i == int'(TAP_ACCESS_W) - 1, value[i], bit_out);
-    end
-    tap_step(1'b1, 1'b0, bit_out);
+  task automatic tap_shift_dr(input int length, input logic [63:0] value,
+                              output logic [63:0] captured);
+    logic [ScanMax-1:0] wide;
+    tap_shift_dr_wide(length, ScanMax'(value), wide);
+    captured = wide[63:0];
   endtask
 
   task automatic tap_select(input logic [IR_W-1:0] instruction);
@@ -824,14 +1065,113 @@ module tb_access
     check_value(32'(captured), 32'(4'b0001), "IR capture value");
   endtask
 
+  // Scan vector for the active path: SIBs take root, bank and collar, REG_ACCESS takes access_in
+  function automatic logic [ScanMax-1:0] net_vector(
+      input logic [2:0] root, input logic [NET_MAX_BANKS-1:0] bank,
+      input logic [MAX_COLLARS-1:0] collar, input logic [63:0] access_in);
+    logic [ScanMax-1:0] value;
+    value = '0;
+    for (int i = 0; i < layout_length; i++) begin
+      case (layout_kind[i])
+        ELEM_ROOT: value[i] = root[layout_index[i]];
+        ELEM_BANK: value[i] = bank[layout_index[i]];
+        ELEM_COLLAR: value[i] = collar[layout_index[i]];
+        ELEM_ACCESS: value[i] = access_in[layout_index[i]];
+        default: ;
+      endcase
+    end
+    return value;
+  endfunction
+
+  // One scan of the whole active path as the model lays it out; returns what REG_ACCESS, STATUS
+  // and the collar results captured
+  task automatic net_scan(input logic [2:0] root, input logic [NET_MAX_BANKS-1:0] bank,
+                          input logic [MAX_COLLARS-1:0] collar, input logic [63:0] access_in,
+                          output logic [63:0] access_out, output logic [31:0] status_out,
+                          output logic [MAX_COLLARS-1:0][3:0] result_out);
+    logic [ScanMax-1:0] value;
+    logic [ScanMax-1:0] captured;
+    check(model_ir == IR_NETWORK, "bench: network scan with NETWORK selected");
+    net_layout();
+    value = net_vector(root, bank, collar, access_in);
+    tap_shift_dr_wide(layout_length, value, captured);
+    access_out = '0;
+    status_out = '0;
+    result_out = '0;
+    for (int i = 0; i < layout_length; i++) begin
+      case (layout_kind[i])
+        ELEM_ACCESS: access_out[layout_index[i]] = captured[i];
+        ELEM_STATUS: status_out[layout_index[i]] = captured[i];
+        ELEM_RESULT: result_out[layout_index[i]/4][layout_index[i]%4] = captured[i];
+        default: ;
+      endcase
+    end
+    check(sib_open == sib_open_expected(), $sformatf(
+          "SIB update flops %h after the scan, model %h", sib_open, sib_open_expected()));
+  endtask
+
+  task automatic net_roots(input logic [2:0] root);
+    logic [63:0] access_out;
+    logic [31:0] status_out;
+    logic [MAX_COLLARS-1:0][3:0] result_out;
+    net_scan(root, model_bank, model_collar, '0, access_out, status_out, result_out);
+  endtask
+
+  // REG_ACCESS alone on the path
+  task automatic access_select();
+    tap_select(IR_NETWORK);
+    if (model_root != 3'b100) net_roots(3'b100);
+  endtask
+
+  // STATUS alone on the path, then one capture of it
+  task automatic status_scan(output logic [63:0] value);
+    logic [63:0] access_out;
+    logic [31:0] status_out;
+    logic [MAX_COLLARS-1:0][3:0] result_out;
+    tap_select(IR_NETWORK);
+    if (model_root != 3'b010) net_roots(3'b010);
+    net_scan(model_root, model_bank, model_collar, '0, access_out, status_out, result_out);
+    value = 64'(status_out);
+  endtask
+
+  function automatic logic [63:0] access_word_key(input logic start, input logic [7:0] key,
+                                                  input logic write, input logic [15:0] addr,
+                                                  input logic [31:0] data);
+    return 64'({data, addr, write, key, start});
+  endfunction
+
   function automatic logic [63:0] access_word(input logic start, input logic write,
                                               input logic [15:0] addr, input logic [31:0] data);
-    return 64'({data, addr, write, start});
+    return access_word_key(start, AccessKey, write, addr, data);
   endfunction
+
+  task automatic tap_scan_word(input logic [63:0] word, output logic [63:0] captured);
+    logic [31:0] status_out;
+    logic [MAX_COLLARS-1:0][3:0] result_out;
+    check(model_ir == IR_NETWORK && model_root[2], "bench: REG_ACCESS on the path");
+    net_scan(model_root, model_bank, model_collar, word, captured, status_out, result_out);
+  endtask
 
   task automatic tap_scan(input logic start, input logic write, input logic [15:0] addr,
                           input logic [31:0] data, output logic [63:0] captured);
-    tap_shift_dr(TAP_ACCESS_W, access_word(start, write, addr, data), captured);
+    tap_scan_word(access_word(start, write, addr, data), captured);
+  endtask
+
+  // Scan that stops in Update-DR just after the falling edge there, where the access starts
+  task automatic tap_scan_to_update(input logic start, input logic write, input logic [15:0] addr,
+                                    input logic [31:0] data);
+    logic bit_out;
+    logic [ScanMax-1:0] value;
+    check(model_ir == IR_NETWORK && model_root[2], "bench: REG_ACCESS on the path");
+    net_layout();
+    value = net_vector(model_root, model_bank, model_collar, access_word(start, write, addr, data));
+    tap_step(1'b1, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    for (int i = 0; i < layout_length; i++) begin
+      tap_step(i == layout_length - 1, value[i], bit_out);
+    end
+    tap_step(1'b1, 1'b0, bit_out);
   endtask
 
   task automatic tap_poll(output logic [63:0] captured);
@@ -857,7 +1197,7 @@ module tb_access
     tap_access(1'b0, addr, '0, captured, polls);
     check(captured[CapError] == 1'b0, {what, ": no error"});
     check(captured[CapLost] == 1'b0, {what, ": not lost"});
-    check_value(captured[49:18], expected, what);
+    check_value(captured[CapRdata+:32], expected, what);
   endtask
 
   task automatic tap_write_expect(input logic [15:0] addr, input logic [31:0] data,
@@ -1392,7 +1732,7 @@ module tb_access
     apb_write(REG_PROG_TABLE, 32'h1, 1'b1);
     apb_expect(REG_ERR_STATUS, (32'd1 << ERR_APB_CMD_REJECTED) | (32'd1 << ERR_ILLEGAL_WRITE),
                "rejections while busy");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_write_expect(REG_CMD, 32'(CMD_RUN), 1'b1, "TAP RUN while busy");
     apb_expect(REG_ERR_STATUS, 32'hB, "TAP rejection is sticky on its own bit");
     check(runs_seen == count_before + 1, "only the first RUN reached the scheduler");
@@ -1535,13 +1875,18 @@ module tb_access
     tap_select(4'b0101);
     tap_shift_dr(8, 64'hFF, value);
     check_value(value[31:0], 32'hFE, "unused code selects BYPASS");
+    tap_select(4'b1000);
+    tap_shift_dr(8, 64'h81, value);
+    check_value(value[31:0], 32'h02, "former REG_ACCESS code selects BYPASS");
+    tap_select(4'b1001);
+    tap_shift_dr(8, 64'h42, value);
+    check_value(value[31:0], 32'h84, "former STATUS code selects BYPASS");
     tap_select(IR_IDCODE);
     tap_shift_dr(32, 64'h0, value);
     check_value(value[31:0], CFG.idcode, "IDCODE");
     apb_read(REG_STATUS, status_value);
     apb_read(REG_INT_STATUS, int_value);
-    tap_select(IR_STATUS);
-    tap_shift_dr(32, 64'h0, value);
+    status_scan(value);
     check_value(value[31:0], {1'b1, 7'd0, int_value[7:0], status_value[15:0]}, "STATUS DR");
     check_value(32'(status_value[ST_FUSE_STATE+:2]), 32'(FUSE_BLANK), "fuse state in STATUS");
     tap_logic_reset();
@@ -1552,7 +1897,7 @@ module tb_access
   task automatic test_tap_access();
     logic [63:0] value;
     $display("-- TAP register access");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_poll(value);
     check_value(value[31:0], 32'd0, "capture with nothing outstanding");
     tap_write_expect(REG_HAMMER_COUNT, 32'h55, 1'b0, "TAP write");
@@ -1571,7 +1916,7 @@ module tb_access
     collar_delay = 600;
     tap_access(1'b0, REG_COLLAR_WINDOW + 16'd8, '0, value, polls);
     check(polls > 2, $sformatf("polled %0d times before ready", polls));
-    check_value(value[49:18], collar_value(0, 2), "TAP collar window read");
+    check_value(value[CapRdata+:32], collar_value(0, 2), "TAP collar window read");
     check(!value[CapError] && !value[CapLost] && !value[CapRejected], "clean flags");
 
     // Start while outstanding
@@ -1587,10 +1932,253 @@ module tb_access
       polls++;
     end while (!value[CapReady] && polls < 200);
     check(value[CapReady] && !value[CapRejected] && !value[CapLost], "first access completes");
-    check_value(value[49:18], collar_value(0, 1), "first access data");
+    check_value(value[CapRdata+:32], collar_value(0, 1), "first access data");
     check(collar_requests == count_before + 1, "outstanding access performed once");
     apb_expect(REG_TOGGLE_BUDGET, 32'hABFF, "rejected write not performed");
     collar_delay = 12;
+  endtask
+
+  // ACCESS NETWORK
+  // Shifts the path's own contents twice: the first copy leaves at TDO after exactly the path
+  // length, and the second leaves every SIB as it was.
+  task automatic net_length_check(input int expected, input string what);
+    logic [ScanMax-1:0] value;
+    logic [ScanMax-1:0] captured;
+    int length;
+    int wrong;
+    check(model_ir == IR_NETWORK, "bench: length check with NETWORK selected");
+    net_layout();
+    length = layout_length;
+    check(length == expected, $sformatf(
+          "%s: model path %0d bits, expected %0d", what, length, expected));
+    value = net_vector(model_root, model_bank, model_collar, '0);
+    for (int i = 0; i < length; i++) value[length+i] = value[i];
+    tap_shift_dr_wide(2 * length, value, captured);
+    wrong = 0;
+    for (int i = 0; i < length; i++) if (captured[length+i] !== value[i]) wrong++;
+    check(wrong == 0, $sformatf(
+          "%s: %0d bits of the %0d-bit path came back wrong", what, wrong, length));
+    check(sib_open == sib_open_expected(), {what, ": SIBs unchanged by the length check"});
+  endtask
+
+  // Every collar result open from a closed network, three scans, then one read
+  task automatic net_open_results(output logic [MAX_COLLARS-1:0][3:0] results);
+    logic [63:0] access_out;
+    logic [31:0] status_out;
+    logic [NET_MAX_BANKS-1:0] banks;
+    logic [MAX_COLLARS-1:0] collars;
+    banks   = NET_MAX_BANKS'((9'd1 << NumBanks) - 9'd1);
+    collars = build_collars();
+    net_scan(model_root | 3'b001, model_bank, model_collar, '0, access_out, status_out, results);
+    net_scan(model_root, banks, model_collar, '0, access_out, status_out, results);
+    net_scan(model_root, model_bank, collars, '0, access_out, status_out, results);
+    net_scan(model_root, model_bank, model_collar, '0, access_out, status_out, results);
+  endtask
+
+  task automatic check_results(input logic [MAX_COLLARS-1:0][3:0] results, input string what);
+    int wrong;
+    wrong = 0;
+    for (int c = 0; c < int'(NumCollars); c++) if (results[c] !== result_expected(c)) wrong++;
+    check(wrong == 0, $sformatf("%s: %0d collar results differ", what, wrong));
+  endtask
+
+  // Poll with whatever configuration a scan of the wrong length left, reopening the access SIB
+  // first if it closed
+  task automatic poll_any(output logic [63:0] value);
+    logic [31:0] status_out;
+    logic [MAX_COLLARS-1:0][3:0] result_out;
+    if (!model_root[2]) net_roots(model_root | 3'b100);
+    net_scan(model_root, model_bank, model_collar, '0, value, status_out, result_out);
+  endtask
+
+  // Scan of a given number of bits, ended through Update-DR or into Test-Logic-Reset
+  task automatic net_scan_bits(input int length, input logic [ScanMax-1:0] value,
+                               input logic to_reset);
+    logic bit_out;
+    tap_step(1'b1, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    tap_step(1'b0, 1'b0, bit_out);
+    for (int i = 0; i < length; i++) tap_step(i == length - 1, value[i], bit_out);
+    if (to_reset) begin
+      for (int i = 0; i < 4; i++) tap_step(1'b1, 1'b0, bit_out);
+    end else begin
+      tap_step(1'b1, 1'b0, bit_out);
+    end
+    tap_step(1'b0, 1'b0, bit_out);
+  endtask
+
+  task automatic test_network();
+    logic [63:0] value;
+    logic [31:0] status_out;
+    logic [MAX_COLLARS-1:0][3:0] results;
+    logic [31:0] hammer;
+    logic [7:0] wrong_keys[4];
+    logic [ScanMax-1:0] vector;
+    int started_before;
+    int starts_before;
+    int rejects_before;
+    int full;
+    $display("-- access network");
+    full = 3 + int'(NumBanks) + 5 * int'(NumCollars);
+
+    // Closed after each kind of TAP reset, and the segment lengths
+    tap_logic_reset();
+    tap_select(IR_NETWORK);
+    check(sib_open == '0, "every SIB closed after Test-Logic-Reset");
+    net_length_check(3, "closed network");
+    net_roots(3'b100);
+    net_length_check(3 + int'(NET_ACCESS_W), "REG_ACCESS open");
+    net_roots(3'b010);
+    net_length_check(35, "STATUS open");
+    net_roots(3'b110);
+    net_length_check(3 + 32 + int'(NET_ACCESS_W), "STATUS and REG_ACCESS open");
+    trst_pulse();
+    tap_idle(1);
+    tap_select(IR_NETWORK);
+    check(sib_open == '0, "every SIB closed after trst_n");
+    net_length_check(3, "closed network after trst_n");
+
+    // Collar results in one scan, and a change seen at the fifth TCK edge
+    net_open_results(results);
+    net_length_check(full, "every collar result open");
+    check_results(results, "collar results");
+    collar_repair_needed  = ~analysis_pattern(0) & build_collars();
+    collar_not_repairable = analysis_pattern(0);
+    tap_idle(2);
+    net_roots(model_root);
+    net_scan(model_root, model_bank, model_collar, '0, value, status_out, results);
+    check_results(results, "collar results after a change");
+    collar_repair_needed  = analysis_pattern(0);
+    collar_not_repairable = analysis_pattern(1);
+    tap_idle(5);
+
+    // Inner SIBs keep their state under a closed parent
+    net_roots(3'b000);
+    net_length_check(3, "collar segment closed");
+    net_roots(3'b001);
+    net_length_check(full, "collar segment reopened with its inner configuration");
+    net_scan(model_root, model_bank & ~NET_MAX_BANKS'(1), model_collar, '0, value, status_out,
+             results);
+    net_length_check(full - 5 * ((NumCollars < 8) ? int'(NumCollars) : 8), "bank 0 closed");
+    check_results(results, "collar results before bank 0 closed");
+
+    // An instruction change keeps the configuration
+    tap_select(IR_IDCODE);
+    tap_shift_dr(32, 64'h0, value);
+    check_value(value[31:0], CFG.idcode, "IDCODE between network scans");
+    tap_select(IR_NETWORK);
+    net_length_check(full - 5 * ((NumCollars < 8) ? int'(NumCollars) : 8),
+                     "configuration kept over IDCODE");
+    tap_logic_reset();
+
+    // Wrong key: rejected and error at the next capture, nothing performed
+    access_select();
+    tap_poll(value);
+    apb_read(REG_HAMMER_COUNT, hammer);
+    started_before = tap_started.size();
+    rejects_before = model_rejects;
+    wrong_keys[0]  = AccessKey ^ 8'h01;
+    wrong_keys[1]  = AccessKey ^ 8'h80;
+    wrong_keys[2]  = {AccessKey[6:0], 1'b1};
+    wrong_keys[3]  = 8'h00;
+    foreach (wrong_keys[k]) begin
+      tap_scan_word(access_word_key(1'b1, wrong_keys[k], 1'b1, REG_HAMMER_COUNT, 32'h1234), value);
+      tap_poll(value);
+      check(value[3:0] == 4'b0110, $sformatf(
+            "key %h: capture %h, expected rejected and error", wrong_keys[k], value[3:0]));
+      tap_poll(value);
+      check(value[3:0] == 4'b0000, $sformatf("key %h: reported once", wrong_keys[k]));
+    end
+    tap_scan_word(access_word_key(1'b0, 8'h00, 1'b1, REG_HAMMER_COUNT, 32'h1234), value);
+    tap_poll(value);
+    check(value[3:0] == 4'b0000, "no start with a wrong key: capture only");
+    tap_idle(10);
+    check(tap_started.size() == started_before, "no access with a wrong key");
+    check(model_rejects == rejects_before + 4, "model saw the four wrong keys");
+    apb_expect(REG_HAMMER_COUNT, hammer, "HAMMER_COUNT untouched by the wrong keys");
+
+    // Scans one and two bits short and long with REG_ACCESS open, the last bits dropped or
+    // followed by zeros
+    for (int delta = -2; delta <= 2; delta++) begin
+      if (delta == 0) continue;
+      tap_logic_reset();
+      access_select();
+      tap_poll(value);
+      started_before = tap_started.size();
+      starts_before  = model_starts;
+      rejects_before = model_rejects;
+      net_layout();
+      vector = net_vector(model_root, model_bank, model_collar,
+                          access_word(1'b1, 1'b0, REG_SHAPE0 + 16'h18, '0));
+      net_scan_bits(layout_length + delta, vector, 1'b0);
+      check(model_starts == starts_before, $sformatf("model: %0d bits off starts nothing", delta));
+      poll_any(value);
+      check(value[CapRejected] == (model_rejects != rejects_before) && !value[CapReady], $sformatf(
+            "scan %0d bits off: capture %h, model rejects %0d",
+            delta,
+            value[3:0],
+            model_rejects - rejects_before
+            ));
+      tap_idle(10);
+      check(tap_started.size() == started_before, $sformatf("scan %0d bits off: no access", delta));
+    end
+
+    // Test-Logic-Reset through TMS from the middle of Shift-DR
+    tap_logic_reset();
+    access_select();
+    tap_poll(value);
+    started_before = tap_started.size();
+    starts_before  = model_starts;
+    net_layout();
+    vector = net_vector(model_root, model_bank, model_collar,
+                        access_word(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h4321));
+    net_scan_bits(30, vector, 1'b1);
+    check(model_starts == starts_before, "model: Test-Logic-Reset from Shift-DR starts nothing");
+    access_select();
+    tap_poll(value);
+    check(value[3:0] == 4'b0000, $sformatf(
+          "capture after Test-Logic-Reset from Shift-DR %h", value[3:0]));
+    tap_idle(10);
+    check(tap_started.size() == started_before, "no access from a scan cut by Test-Logic-Reset");
+    apb_expect(REG_HAMMER_COUNT, hammer, "HAMMER_COUNT untouched by the cut scan");
+
+    // A start in the scan that closes the access SIB is performed, once
+    apb_write(REG_HAMMER_COUNT, 32'h11);
+    started_before = tap_started.size();
+    net_scan(3'b000, model_bank, model_collar, access_word(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h5A),
+             value, status_out, results);
+    tap_idle(10);
+    check(tap_started.size() == started_before + 1, "write started in the closing scan");
+    apb_expect(REG_HAMMER_COUNT, 32'h5A, "write of the closing scan performed");
+    apb_write(REG_HAMMER_COUNT, 32'h22);
+
+    // The result waits over closed scans and an instruction change; reopening starts nothing
+    net_length_check(3, "access SIB closed");
+    tap_select(IR_IDCODE);
+    tap_shift_dr(32, 64'h0, value);
+    tap_select(IR_NETWORK);
+    net_roots(3'b100);
+    tap_idle(10);
+    check(tap_started.size() == started_before + 1, "reopening scan starts nothing");
+    apb_expect(REG_HAMMER_COUNT, 32'h22, "REG_ACCESS left off the path started nothing");
+    tap_poll(value);
+    check(value[3:0] == 4'b0001, $sformatf(
+          "result of the closing scan %h, expected ready alone", value[3:0]));
+    tap_poll(value);
+    check(value[3:0] == 4'b0000, "result of the closing scan shown once");
+
+    // The same with a read
+    started_before = tap_started.size();
+    net_scan(3'b000, model_bank, model_collar, access_word(1'b1, 1'b0, REG_ID, '0), value,
+             status_out, results);
+    tap_idle(10);
+    net_roots(3'b100);
+    tap_idle(10);
+    tap_poll(value);
+    check(value[3:0] == 4'b0001 && value[CapRdata+:32] == IdValue, $sformatf(
+          "read of the closing scan: capture %h data %h", value[3:0], value[CapRdata+:32]));
+    check(tap_started.size() == started_before + 1, "read of the closing scan performed once");
+    apb_write(REG_HAMMER_COUNT, hammer);
   endtask
 
   task automatic test_tap_reset_mid_access();
@@ -1603,7 +2191,7 @@ module tb_access
     tap_scan(1'b1, 1'b0, REG_COLLAR_WINDOW + 16'd16, '0, value);
     tap_idle(3);
     tap_logic_reset();
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_poll(value);
     check(value[CapLost] && !value[CapReady], "lost after Test-Logic-Reset");
     tap_poll(value);
@@ -1633,7 +2221,7 @@ module tb_access
     tap_idle(4);
     wait_clk(20);
     check(pops_seen == count_before, "request dropped before the core saw it is not performed");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_poll(value);
     check(value[CapLost] && !value[CapReady], "lost after trst_n");
 
@@ -1643,7 +2231,7 @@ module tb_access
     tap_idle(2);
     tap_logic_reset();
     wait_clk(20);
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_poll(value);
     check(value[CapLost], "lost after a reset that followed the access");
     tap_idle(10);
@@ -1662,7 +2250,7 @@ module tb_access
     tap_step(1'b1, 1'b0, unused);
     trst_n = 1'b1;
     tap_idle(2);
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_poll(value);
     check(value[CapLost] && !value[CapReady], "lost after trst_n over TCK edges");
     wait (collar_requests == count_before + 1 && !collar_busy);
@@ -1683,7 +2271,7 @@ module tb_access
     tap_idle(4);
     wait_clk(20);
     check(pops_seen == count_before, "POP the core never saw is not performed");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_poll(value);
     check(value[CapLost] && !value[CapReady], "lost after trst_n in Update-DR");
     tap_read_expect(REG_FIFO_STATUS, 32'd2, "both records left");
@@ -1693,7 +2281,7 @@ module tb_access
   task automatic test_core_reset_mid_access();
     logic [63:0] value;
     $display("-- core reset in mid-access");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     collar_delay = 600;
     count_before = collar_requests;
     tap_scan(1'b1, 1'b0, REG_COLLAR_WINDOW + 16'd20, '0, value);
@@ -1713,10 +2301,9 @@ module tb_access
     // Start scanned while the core is in reset
     @(negedge clk);
     rst_n = 1'b0;
-    tap_select(IR_STATUS);
-    tap_shift_dr(32, 64'h0, value);
+    status_scan(value);
     check(!value[31], "STATUS shows the core in reset");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_scan(1'b1, 1'b1, REG_TOGGLE_BUDGET, 32'h99, value);
     tap_poll(value);
     check(!value[CapReady], "not ready while the core is in reset");
@@ -1738,14 +2325,14 @@ module tb_access
   task automatic test_reset_parity();
     logic [63:0] value;
     $display("-- resets after an odd and an even number of TAP accesses");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     for (int n = 1; n <= 2; n++) begin
       for (int r = 0; r < 3; r++) fifo_queue.push_back(make_record(r));
       for (int i = 0; i < n - 1; i++) tap_read_expect(REG_ID, IdValue, "TAP read before POP");
       tap_write_expect(REG_FIFO_POP, 32'h0, 1'b0, "TAP POP before the TAP reset");
       count_before = pops_seen;
       tap_logic_reset();
-      tap_select(IR_REG_ACCESS);
+      access_select();
       tap_poll(value);
       check(!value[CapLost] && !value[CapReady],
             "TAP reset with nothing outstanding reports nothing");
@@ -1753,7 +2340,7 @@ module tb_access
       #(TckHalf);
       trst_n = 1'b1;
       tap_idle(2);
-      tap_select(IR_REG_ACCESS);
+      access_select();
       tap_poll(value);
       check(!value[CapLost] && !value[CapReady], "trst_n with nothing outstanding reports nothing");
       wait_clk(20);
@@ -1801,7 +2388,7 @@ module tb_access
 
   task automatic expect_capture(input logic lost, input string what);
     logic [63:0] value;
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_poll(value);
     check(value[CapLost] == lost && !value[CapReady] && !value[CapError] && !value[CapRejected],
           $sformatf("%s: capture %h, expected lost %0b alone", what, value[3:0], lost));
@@ -1813,7 +2400,7 @@ module tb_access
   task automatic slow_read_at_core();
     logic [63:0] value;
     collar_delay = 600;
-    tap_select(IR_REG_ACCESS);
+    access_select();
     count_before = collar_requests;
     tap_scan(1'b1, 1'b0, REG_COLLAR_WINDOW + 16'd24, '0, value);
     tap_idle(3);
@@ -1834,7 +2421,7 @@ module tb_access
   task automatic answer_crossing_reset(input int later_edges, input logic write);
     logic [63:0] value;
     int edges;
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_scan(1'b1, write, write ? REG_HAMMER_COUNT : REG_ID, 32'h55, value);
     edges = 0;
     while (!u_bridge.u_ack_sync.stage[0] && edges < 40) begin
@@ -1850,18 +2437,19 @@ module tb_access
     rst_n = 1'b1;
     poll_answer(value);
     if (later_edges < 2) begin
-      check(value[CapReady] && value[CapLost] && !value[CapError] && value[49:18] == '0, $sformatf(
+      check(value[CapReady] && value[CapLost] && !value[CapError] && value[CapRdata+:32] == '0,
+            $sformatf(
             "reset %0d edges after the answer reached TCK: capture %h rdata %h, expected lost",
             later_edges,
             value[3:0],
-            value[49:18]
+            value[CapRdata+:32]
             ));
     end else begin
       check(
           value[CapReady] && !value[CapLost] && !value[CapError]
-            && value[49:18] == (write ? 32'h0 : IdValue),
-          $sformatf("answer taken before the reset: capture %h rdata %h", value[3:0], value[49:18]
-          ));
+            && value[CapRdata+:32] == (write ? 32'h0 : IdValue),
+          $sformatf(
+          "answer taken before the reset: capture %h rdata %h", value[3:0], value[CapRdata+:32]));
     end
     tap_poll(value);
     check(value[3:0] == 4'h0, $sformatf("second capture after the answer reset %h", value[3:0]));
@@ -1877,7 +2465,7 @@ module tb_access
     end
 
     // A write answered lost after a first core reset, and a second core reset as that answer crosses
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h66, value);
     tap_idle(1);
     #1000;
@@ -1897,8 +2485,9 @@ module tb_access
     tap_idle(3);
     rst_n = 1'b1;
     poll_answer(value);
-    check(value[CapReady] && value[CapLost] && !value[CapError] && value[49:18] == '0, $sformatf(
-          "second reset on the lost answer: capture %h rdata %h", value[3:0], value[49:18]));
+    check(value[CapReady] && value[CapLost] && !value[CapError] && value[CapRdata+:32] == '0,
+          $sformatf(
+          "second reset on the lost answer: capture %h rdata %h", value[3:0], value[CapRdata+:32]));
     tap_poll(value);
     check(value[3:0] == 4'h0, $sformatf("second capture after two resets %h", value[3:0]));
   endtask
@@ -1907,7 +2496,7 @@ module tb_access
     logic [63:0] value;
     $display("-- TAP reset in Capture-DR");
     // Result held, trst_n in the second half of Capture-DR: no capture happened
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h66, value);
     tap_idle(8);
     check(u_bridge.held, "result held before the capture");
@@ -1918,7 +2507,7 @@ module tb_access
     apb_expect(REG_HAMMER_COUNT, 32'h66, "write held at the reset performed once");
 
     // Result held, trst_n just after the capture edge: the capture took it
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h67, value);
     tap_idle(8);
     tap_to_capture_falling();
@@ -1930,7 +2519,7 @@ module tb_access
     // Lost report pending, trst_n in the second half of Capture-DR
     slow_read_at_core();
     tap_logic_reset();
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_to_capture_falling();
     trst_pulse();
     tap_idle(2);
@@ -2066,7 +2655,7 @@ module tb_access
         apb_read(REG_HAMMER_COUNT, hammer);
         written = 32'h0700 + 32'(step + 8);
         issued  = kind == 0 ? {1'b1, REG_FIFO_POP, 32'h0} : {1'b1, REG_HAMMER_COUNT, written};
-        tap_select(IR_REG_ACCESS);
+        access_select();
         started_before = tap_started.size();
         tap_scan_to_update(1'b1, 1'b1, issued.addr, issued.wdata);
         fork
@@ -2179,7 +2768,7 @@ module tb_access
     apb_write(REG_ERR_STATUS, 32'hF);
     reject_all_but_abort("while online test is enabled", 1'b0, 1'b0);
     apb_expect(REG_ERR_STATUS, 32'd1 << ERR_APB_CMD_REJECTED, "APB rejections while online");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_write_expect(REG_CMD, 32'(CMD_RUN), 1'b1, "TAP RUN while online test is enabled");
     tap_write_expect(REG_CMD, 32'(CMD_FUSE_LOAD), 1'b1, "TAP FUSE_LOAD while online enabled");
     apb_expect(REG_ERR_STATUS, 32'h3, "TAP rejections while online");
@@ -2266,7 +2855,7 @@ module tb_access
     // Mode bit from both masters
     apb_write(REG_ONLINE_CTRL, 32'h0100_0042);
     apb_expect(REG_ONLINE_CTRL, 32'h0100_0042, "ONLINE_CTRL scrub mode");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_read_expect(REG_ONLINE_CTRL, 32'h0100_0042, "TAP read of ONLINE_CTRL in scrub mode");
     apb_write(REG_ONLINE_CTRL, 32'h0000_0000, 1'b0, 4'b1000);
     apb_expect(REG_ONLINE_CTRL, 32'h0000_0042, "strobe byte 3 clears the mode");
@@ -2388,7 +2977,7 @@ module tb_access
     apb_read(REG_FUSE_STATUS, value);
     check(value[2], "FUSE_STATUS busy during an apply");
     reject_all_but_abort("during REPAIR_APPLY", 1'b1);
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_write_expect(REG_CMD, 32'(CMD_FUSE_PROGRAM), 1'b1, "TAP FUSE_PROGRAM during an apply");
     apb_expect(REG_ERR_STATUS, 32'h3, "apply rejections from both masters");
     apb_write(REG_ERR_STATUS, 32'hF);
@@ -2499,7 +3088,7 @@ module tb_access
     logic [31:0] data;
     logic error;
     $display("-- TAP and APB in one cycle");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     run_length   = 400;
     count_before = runs_seen;
     fork
@@ -2553,7 +3142,7 @@ module tb_access
         }, "APB read data after waiting");
     tap_poll(value);
     check(value[CapReady], "TAP read done");
-    check_value(value[49:18], IdValue, "TAP read data");
+    check_value(value[CapRdata+:32], IdValue, "TAP read data");
     run_length = 40;
   endtask
 
@@ -2737,7 +3326,7 @@ module tb_access
     apb_write(REG_ECC_CE_THRESHOLD, 32'h0000_0000, 1'b0, 4'b0000);
     apb_expect(REG_ECC_CE_THRESHOLD, 32'hABCD, "ECC_CE_THRESHOLD upper bytes and no strobe");
     check(ecc_ce_threshold == 16'hABCD, "threshold to the collars after partial writes");
-    tap_select(IR_REG_ACCESS);
+    access_select();
     tap_write_expect(REG_ECC_CE_THRESHOLD, 32'h0000_0042, 1'b0, "TAP write of ECC_CE_THRESHOLD");
     tap_read_expect(REG_ECC_CE_THRESHOLD, 32'h42, "TAP read of ECC_CE_THRESHOLD");
     check(ecc_ce_threshold == 16'h42, "threshold from the TAP");
@@ -2982,14 +3571,13 @@ module tb_access
     // The TAP STATUS register carries INT_STATUS bits 7:0 in bits 23:16
     ecc_event(1'b1);
     ecc_event(1'b0);
-    tap_select(IR_STATUS);
-    tap_shift_dr(32, 64'h0, value);
+    status_scan(value);
     check_value(32'(value[23:16]), 32'hC0, "TAP STATUS interrupt bits with ECC_UE and ECC_CE");
     apb_write(REG_INT_STATUS, 32'hFF);
     tap_idle(6);
-    tap_shift_dr(32, 64'h0, value);
+    status_scan(value);
     check_value(32'(value[23:16]), 32'h00, "TAP STATUS interrupt bits after the clear");
-    tap_select(IR_REG_ACCESS);
+    access_select();
   endtask
 
   initial begin
@@ -3008,6 +3596,7 @@ module tb_access
     test_collar_window();
     test_tap_basic();
     test_tap_access();
+    test_network();
     test_collar_count();
     test_tap_reset_mid_access();
     test_core_reset_mid_access();
@@ -3023,6 +3612,8 @@ module tb_access
     check(tdo_enable_errors == 0, $sformatf("tdo_en wrong on %0d shift edges", tdo_enable_errors));
     check(tdo_idle_high == 0, $sformatf("tdo high outside a shift state on %0d edges", tdo_idle_high
           ));
+    check(model_tdo_errors == 0, $sformatf(
+          "network TDO differs from the model on %0d bits", model_tdo_errors));
     wait_clk(10);
     if (errors == 0) begin
       $display("PASS tb_access build %0d: %0d checks", BUILD, checks);

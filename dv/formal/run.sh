@@ -160,6 +160,14 @@ ecc_sva() {
     "$rtl/pkg/amb_pkg.sv" "$rtl/pkg/amb_ecc_pkg.sv" "$rtl/collar/amb_ecc_enc.sv" \
     "$rtl/collar/amb_ecc_dec.sv" "$here/ecc/amb_ecc_check.sv" "$root/dv/unit/ecc/tb_amb_ecc.sv"
 }
+network_sva() {
+  local collars=$1 access=$2 status=$3 seed=$4
+  sva_run "network_n${collars}_a$access" tb_amb_net_sva -GNUM_COLLARS="$collars" \
+    -GACCESS_W="$access" -GSTATUS_W="$status" -GSEED="$seed" "$rtl/pkg/amb_pkg.sv" \
+    "$rtl/common/amb_sync.sv" "$rtl/hub/amb_sib.sv" "$rtl/hub/amb_tap_network.sv" \
+    "$here/network/amb_net_tap.sv" "$here/network/amb_net_check.sv" \
+    "$here/network/tb_amb_net_sva.sv"
+}
 for config in "3 4 1" "2 4 2" "16 8 3"; do
   items+=("fifo_sva $config")
 done
@@ -171,6 +179,10 @@ for config in "1 0 0 11" "2 0 0 12" "1 1 0 13" "2 0 1 14"; do
 done
 for config in "128 2 5" "64 2 6" "32 2 7" "16 2 8"; do
   items+=("ecc_sva $config")
+done
+# The proof's small network and a two-bank one with the shipped register widths
+for config in "2 10 2 21" "9 58 32 22"; do
+  items+=("network_sva $config")
 done
 
 # RUN

@@ -1,0 +1,402 @@
+// Checker of the access network's path rules, configuration changes, key check and path length.
+module amb_net_check
+  import amb_pkg::*;
+#(
+    parameter  int unsigned NUM_COLLARS = 2,
+    parameter  int unsigned ACCESS_W    = 10,
+    parameter  int unsigned STATUS_W    = 2,
+    localparam int unsigned N           = NUM_COLLARS,
+    localparam int unsigned SibW        = NET_ROOT_SIBS + NET_MAX_BANKS + MAX_COLLARS,
+    localparam int unsigned Banks       = (N + NET_BANK_SIZE - 1) / NET_BANK_SIZE,
+    localparam int unsigned MaxLength   = 3 + Banks + N * (1 + NET_RESULT_W) + STATUS_W + ACCESS_W,
+    localparam int unsigned LengthW     = $clog2(MaxLength + 2)
+) (
+    input logic gclk,  // one step per TCK edge
+    input logic checking,  // past the first reset step
+    input logic tck,
+    input logic trst_n,
+    input logic tap_reset,
+    input logic dr_capture,
+    input logic dr_shift,
+    input logic dr_update,
+    input logic tdi,
+    input logic tdo,
+    input logic access_capture,
+    input logic access_start,
+    input logic access_key_error,
+    input logic [ACCESS_W-1:0] access_shift,
+    input logic [ACCESS_W-1:0] access_capture_value,
+    input logic [STATUS_W-1:0] status_capture_value,
+    input logic [SibW-1:0] sib_open,
+    // Shift flops of the STATUS and result TDRs, read from inside the network
+    input logic [STATUS_W-1:0] status_probe,
+    input logic [N-1:0][NET_RESULT_W-1:0] result_probe,
+    // Tracked bit: the first bit shifted in while track_go is high
+    input logic track_go,
+    output logic [LengthW-1:0] path_length,
+    output logic tracking,
+    output logic [LengthW-1:0] track_count,
+    output logic access_flag,
+    output logic [N-1:0] result_flag
+);
+
+  localparam int unsigned CollarSib = 0;
+  localparam int unsigned StatusSib = 1;
+  localparam int unsigned AccessSib = 2;
+  localparam int unsigned BankLsb = NET_ROOT_SIBS;
+  localparam int unsigned CollarLsb = NET_ROOT_SIBS + NET_MAX_BANKS;
+
+  // PATH FROM THE SPECIFICATION
+  // Elements on the path for a set of update flops, and the path length
+  function automatic logic [SibW-1:0] sib_path(input logic [SibW-1:0] open);
+    logic [SibW-1:0] path = '0;
+    path[CollarSib] = 1'b1;
+    path[StatusSib] = 1'b1;
+    path[AccessSib] = 1'b1;
+    for (int b = 0; b < int'(Banks); b++) path[BankLsb+b] = open[CollarSib];
+    for (int c = 0; c < int'(N); c++) begin
+      path[CollarLsb+c] = open[CollarSib] && open[BankLsb+c/NET_BANK_SIZE];
+    end
+    return path;
+  endfunction
+
+  function automatic logic [N-1:0] result_path(input logic [SibW-1:0] open);
+    logic [N-1:0] path;
+    for (int c = 0; c < int'(N); c++) begin
+      path[c] = open[CollarSib] && open[BankLsb+c/NET_BANK_SIZE] && open[CollarLsb+c];
+    end
+    return path;
+  endfunction
+
+  function automatic logic [LengthW-1:0] length_of(input logic [SibW-1:0] open);
+    int unsigned length = 3;
+    if (open[CollarSib]) begin
+      length += Banks;
+      for (int c = 0; c < int'(N); c++) begin
+        if (open[BankLsb+c/NET_BANK_SIZE]) length += open[CollarLsb+c] ? 1 + NET_RESULT_W : 1;
+      end
+    end
+    if (open[StatusSib]) length += STATUS_W;
+    if (open[AccessSib]) length += ACCESS_W;
+    return LengthW'(length);
+  endfunction
+
+  function automatic logic [SibW-1:0] used_sibs();
+    logic [SibW-1:0] used = '0;
+    used[CollarSib] = 1'b1;
+    used[StatusSib] = 1'b1;
+    used[AccessSib] = 1'b1;
+    for (int b = 0; b < int'(Banks); b++) used[BankLsb+b] = 1'b1;
+    for (int c = 0; c < int'(N); c++) used[CollarLsb+c] = 1'b1;
+    return used;
+  endfunction
+
+  localparam logic [SibW-1:0] UsedSibs = used_sibs();
+
+  // ON-PATH FLAGS AT CAPTURE-DR
+  logic [SibW-1:0] sib_flag;
+  logic            status_flag;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      sib_flag    <= '0;
+      status_flag <= 1'b0;
+      access_flag <= 1'b0;
+      result_flag <= '0;
+      path_length <= LengthW'(3);
+    end else if (tap_reset) begin
+      sib_flag    <= '0;
+      status_flag <= 1'b0;
+      access_flag <= 1'b0;
+      result_flag <= '0;
+      path_length <= LengthW'(3);
+    end else if (dr_capture) begin
+      sib_flag    <= sib_path(sib_open);
+      status_flag <= sib_open[StatusSib];
+      access_flag <= sib_open[AccessSib];
+      result_flag <= result_path(sib_open);
+      path_length <= length_of(sib_open);
+    end
+  end
+
+  // TRACKED BIT
+  // Counted from the shift that takes it in at TDI; it sits in the TDO flop after as many shifts
+  // as the path is long. Pause-DR keeps it; Update-DR, Capture-DR and a reset end it.
+  logic track_value;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tracking    <= 1'b0;
+      track_value <= 1'b0;
+      track_count <= '0;
+    end else if (tap_reset || dr_capture || dr_update) begin
+      tracking <= 1'b0;
+    end else if (dr_shift) begin
+      if (tracking) begin
+        if (track_count != '1) track_count <= track_count + 1'b1;
+      end else if (track_go) begin
+        tracking    <= 1'b1;
+        track_value <= tdi;
+        track_count <= LengthW'(1);
+      end
+    end
+  end
+
+  logic [N-1:0] result_reach;  // result TDRs that a capture now would put on the path
+
+  assign result_reach = result_path(sib_open);
+
+  // KEY
+  logic key_right;
+  logic start_bit;
+
+  assign start_bit = access_shift[NET_IN_START];
+  assign key_right = access_shift[NET_IN_KEY_LSB+:NET_KEY_W] == NET_ACCESS_KEY;
+
+  // PROPERTIES
+  // Each property is an immediate assertion over one step (one TCK edge) for the proof and the
+  // same rule as concurrent SVA on the step clock for simulation.
+`ifdef FORMAL
+  // Values one step earlier
+  logic                                  tck_p;
+  logic                                  trst_n_p;
+  logic                                  tap_reset_p;
+  logic                                  dr_capture_p;
+  logic                                  dr_shift_p;
+  logic                                  dr_update_p;
+  logic [    SibW-1:0]                   sib_open_p;
+  logic [ACCESS_W-1:0]                   access_shift_p;
+  logic [ACCESS_W-1:0]                   access_capture_value_p;
+  logic [STATUS_W-1:0]                   status_probe_p;
+  logic [STATUS_W-1:0]                   status_capture_value_p;
+  logic [       N-1:0][NET_RESULT_W-1:0] result_probe_p;
+  logic [       N-1:0]                   result_reach_p;
+
+  always @(posedge gclk) begin
+    tck_p                  <= tck;
+    trst_n_p               <= trst_n;
+    tap_reset_p            <= tap_reset;
+    dr_capture_p           <= dr_capture;
+    dr_shift_p             <= dr_shift;
+    dr_update_p            <= dr_update;
+    sib_open_p             <= sib_open;
+    access_shift_p         <= access_shift;
+    access_capture_value_p <= access_capture_value;
+    status_probe_p         <= status_probe;
+    status_capture_value_p <= status_capture_value;
+    result_probe_p         <= result_probe;
+    result_reach_p         <= result_reach;
+  end
+
+  logic rise;
+  logic fall;
+  logic steady;  // no trst_n in this step or the one before
+
+  assign rise   = tck && !tck_p;
+  assign fall   = !tck && tck_p;
+  assign steady = trst_n && trst_n_p;
+
+  // (a) path: every capture, shift and update only on the path fixed at Capture-DR
+  logic p_access_capture;
+  logic p_access_held;
+  logic p_access_value;
+  logic p_status_held;
+  logic p_status_value;
+  logic p_result_held;
+  logic p_sib_update;
+  logic p_start_on_path;
+  // (b) configuration
+  logic p_config_change;
+  logic p_config_reset;
+  logic p_config_unused;
+  // (c) key
+  logic p_start;
+  logic p_key_error;
+  // (d) length
+  logic p_length;
+
+  always_comb begin
+    p_access_capture = access_capture == (dr_capture && sib_open[AccessSib]);
+    p_access_held = !steady || access_shift == access_shift_p
+        || (rise && ((dr_capture_p && sib_open_p[AccessSib]) || (dr_shift_p && access_flag)));
+    p_access_value = !(steady && rise && dr_capture_p && sib_open_p[AccessSib])
+        || access_shift == access_capture_value_p;
+    p_status_held = !steady || status_probe == status_probe_p
+        || (rise && ((dr_capture_p && sib_open_p[StatusSib]) || (dr_shift_p && status_flag)));
+    p_status_value = !(steady && rise && dr_capture_p && sib_open_p[StatusSib])
+        || status_probe == status_capture_value_p;
+    p_result_held = 1'b1;
+    for (int c = 0; c < int'(N); c++) begin
+      if (steady && result_probe[c] != result_probe_p[c] && !(rise && ((dr_capture_p
+          && result_reach_p[c]) || (dr_shift_p && result_flag[c])))) begin
+        p_result_held = 1'b0;
+      end
+    end
+    p_sib_update = 1'b1;
+    for (int i = 0; i < int'(SibW); i++) begin
+      if (steady && !tap_reset_p && sib_open[i] != sib_open_p[i]
+          && !(fall && dr_update_p && sib_flag[i])) begin
+        p_sib_update = 1'b0;
+      end
+    end
+    p_start_on_path = !(access_start || access_key_error) || (dr_update && access_flag);
+
+    p_config_change = !steady || sib_open == sib_open_p || (fall && dr_update_p) || tap_reset_p;
+    p_config_reset = !(!trst_n || (rise && tap_reset_p)) || sib_open == '0;
+    p_config_unused = (sib_open & ~UsedSibs) == '0;
+
+    p_start = access_start == (dr_update && access_flag && start_bit && key_right);
+    p_key_error = access_key_error == (dr_update && access_flag && start_bit && !key_right);
+
+    p_length = !(tracking && track_count == path_length) || tdo == track_value;
+  end
+
+  // One group per proof keeps each cone small and names each result.
+  always @(*) begin
+    if (checking) begin
+`ifdef CHECK_PATH
+      assert (p_access_capture);
+      assert (p_access_held);
+      assert (p_access_value);
+      assert (p_status_held);
+      assert (p_status_value);
+      assert (p_result_held);
+      assert (p_sib_update);
+      assert (p_start_on_path);
+`elsif CHECK_CONFIG
+      assert (p_config_change);
+      assert (p_config_reset);
+      assert (p_config_unused);
+`elsif CHECK_KEY
+      assert (p_start);
+      assert (p_key_error);
+`elsif CHECK_LENGTH
+      assert (p_length);
+`elsif CHECK_COVER
+      // A collar result shifting on the path, a rejected key, and the tracked bit at TDO through
+      // an open result
+      cover (result_flag[N-1] && dr_shift);
+      cover (access_key_error);
+      cover (tracking && track_count == path_length && result_flag[0]);
+`endif
+    end
+  end
+`else
+  // ASSERTIONS
+  // Sampled on the step clock: the values are those after the TCK edge of the previous step, and
+  // $past gives the values before it.
+  // (a) path
+  a_access_capture :
+  assert property (@(posedge gclk) disable iff (!checking)
+    access_capture == (dr_capture && sib_open[AccessSib]));
+  a_access_held :
+  assert property (@(posedge gclk) disable iff (!checking) trst_n && $past(
+      trst_n
+  ) && !$stable(
+      access_shift
+  ) |-> $rose(
+      tck
+  ) && ($past(
+      dr_capture && sib_open[AccessSib]
+  ) || ($past(
+      dr_shift
+  ) && access_flag)));
+  a_access_value :
+  assert property (@(posedge gclk) disable iff (!checking) trst_n && $past(
+      trst_n
+  ) && $rose(
+      tck
+  ) && $past(
+      dr_capture && sib_open[AccessSib]
+  ) |-> access_shift == $past(
+      access_capture_value
+  ));
+  a_status_held :
+  assert property (@(posedge gclk) disable iff (!checking) trst_n && $past(
+      trst_n
+  ) && !$stable(
+      status_probe
+  ) |-> $rose(
+      tck
+  ) && ($past(
+      dr_capture && sib_open[StatusSib]
+  ) || ($past(
+      dr_shift
+  ) && status_flag)));
+  a_status_value :
+  assert property (@(posedge gclk) disable iff (!checking) trst_n && $past(
+      trst_n
+  ) && $rose(
+      tck
+  ) && $past(
+      dr_capture && sib_open[StatusSib]
+  ) |-> status_probe == $past(
+      status_capture_value
+  ));
+  for (genvar c = 0; c < int'(N); c++) begin : g_result
+    a_result_held :
+    assert property (@(posedge gclk) disable iff (!checking) trst_n && $past(
+        trst_n
+    ) && !$stable(
+        result_probe[c]
+    ) |-> $rose(
+        tck
+    ) && ($past(
+        dr_capture && result_reach[c]
+    ) || ($past(
+        dr_shift
+    ) && result_flag[c])));
+  end
+  for (genvar i = 0; i < int'(SibW); i++) begin : g_sib
+    a_sib_update :
+    assert property (@(posedge gclk) disable iff (!checking) trst_n && $past(
+        trst_n && !tap_reset
+    ) && !$stable(
+        sib_open[i]
+    ) |-> $fell(
+        tck
+    ) && $past(
+        dr_update
+    ) && sib_flag[i]);
+  end
+  a_start_on_path :
+  assert property (@(posedge gclk) disable iff (!checking)
+    access_start || access_key_error |-> dr_update && access_flag);
+
+  // (b) configuration
+  a_config_change :
+  assert property (@(posedge gclk) disable iff (!checking) trst_n && $past(
+      trst_n
+  ) && !$stable(
+      sib_open
+  ) |-> ($fell(
+      tck
+  ) && $past(
+      dr_update
+  )) || $past(
+      tap_reset
+  ));
+  a_config_reset :
+  assert property (@(posedge gclk) disable iff (!checking) !trst_n || ($rose(
+      tck
+  ) && $past(
+      tap_reset
+  )) |-> sib_open == '0);
+  a_config_unused :
+  assert property (@(posedge gclk) disable iff (!checking) (sib_open & ~UsedSibs) == '0);
+
+  // (c) key
+  a_start :
+  assert property (@(posedge gclk) disable iff (!checking)
+    access_start == (dr_update && access_flag && start_bit && key_right));
+  a_key_error :
+  assert property (@(posedge gclk) disable iff (!checking)
+    access_key_error == (dr_update && access_flag && start_bit && !key_right));
+
+  // (d) length
+  a_length :
+  assert property (@(posedge gclk) disable iff (!checking)
+    tracking && track_count == path_length |-> tdo == track_value);
+`endif
+
+endmodule

@@ -1160,3 +1160,126 @@ bind amb_scrub amb_cover_scrub u_cover_scrub (
     .demand_ready(head_kept || head_new),
     .last_demand(demand_q)
 );
+
+// ACCESS NETWORK
+// Bound into the hub for the core reset; the network's signals are taken from its instance.
+module amb_cover_network
+  import amb_pkg::*;
+#(
+    parameter  int unsigned NUM_COLLARS = 1,
+    localparam int unsigned N           = NUM_COLLARS,
+    localparam int unsigned SibW        = NET_ROOT_SIBS + NET_MAX_BANKS + MAX_COLLARS,
+    localparam int unsigned Banks       = (N + NET_BANK_SIZE - 1) / NET_BANK_SIZE,
+    localparam int unsigned BankLsb     = NET_ROOT_SIBS,
+    localparam int unsigned CollarLsb   = NET_ROOT_SIBS + NET_MAX_BANKS
+) (
+    input logic            tck,
+    input logic            trst_n,
+    input logic            core_rst_n,
+    input logic            tap_reset,
+    input logic            dr_capture,
+    input logic            dr_update,
+    input logic [SibW-1:0] sib_open,
+    input logic            access_start,
+    input logic            access_key_error,
+    input logic            access_closing     // the access SIB's shift flop is 0 while it is open
+);
+
+  // Update-DR that opened or closed a SIB, by its sib_open bit
+  covergroup amb_net_sib_cg with function sample (
+      int sib, bit opened
+  );
+    sib_cp: coverpoint sib {
+      bins collar_root = {0};
+      bins status = {1};
+      bins access = {2};
+      bins bank[] = {[BankLsb : BankLsb + Banks - 1]};
+      bins collar[] = {[CollarLsb : CollarLsb + N - 1]};
+    }
+    action_cp: coverpoint opened {bins closed = {1'b0}; bins opened = {1'b1};}
+    sib_cross: cross sib_cp, action_cp;
+  endgroup
+
+  // Capture-DR with the bank's collar entries on the path
+  covergroup amb_net_bank_cg with function sample (
+      int bank
+  );
+    bank_cp: coverpoint bank {bins bank[] = {[0 : Banks - 1]};}
+  endgroup
+
+  covergroup amb_net_access_cg with function sample (
+      bit key_error, bit closing_start
+  );
+    key_error_cp: coverpoint key_error {bins hit = {1'b1};}
+    closing_start_cp: coverpoint closing_start {bins hit = {1'b1};}
+  endgroup
+
+  // A reset of each kind that finds a SIB open
+  covergroup amb_net_reset_cg with function sample (
+      int kind
+  );
+    reset_cp: coverpoint kind {
+      bins trst = {0};
+      bins test_logic_reset = {1};
+      bins core = {2};
+    }
+  endgroup
+
+  amb_net_sib_cg sib_cover = new;
+  amb_net_bank_cg bank_cover = new;
+  amb_net_access_cg access_cover = new;
+  amb_net_reset_cg reset_cover = new;
+
+  // The update flops change at the falling edge in Update-DR, so the change is seen at the next
+  // rising edge against the value before that falling edge.
+  logic            updating;
+  logic [SibW-1:0] open_before;
+  logic            segment_open;
+
+  always @(negedge tck) begin
+    updating    <= trst_n && dr_update;
+    open_before <= sib_open;
+    if (trst_n && dr_update && (access_key_error || (access_start && access_closing))) begin
+      access_cover.sample(access_key_error, access_start && access_closing);
+    end
+    if (trst_n && tap_reset && sib_open != '0) reset_cover.sample(1);
+  end
+
+  always @(posedge tck) begin
+    segment_open <= trst_n && sib_open != '0;
+    if (trst_n && updating) begin
+      for (int i = 0; i < int'(SibW); i++) begin
+        if (sib_open[i] != open_before[i]) sib_cover.sample(i, sib_open[i]);
+      end
+    end
+    if (trst_n && dr_capture && sib_open[0]) begin
+      for (int b = 0; b < int'(Banks); b++) begin
+        if (sib_open[BankLsb+b]) bank_cover.sample(b);
+      end
+    end
+  end
+
+  always @(negedge trst_n) begin
+    if (segment_open) reset_cover.sample(0);
+  end
+
+  always @(negedge core_rst_n) begin
+    if (segment_open) reset_cover.sample(2);
+  end
+
+endmodule
+
+bind amb_hub amb_cover_network #(
+    .NUM_COLLARS(N)
+) u_cover_network (
+    .tck(tck),
+    .trst_n(trst_n),
+    .core_rst_n(core_rst_n),
+    .tap_reset(tap_reset),
+    .dr_capture(dr_capture),
+    .dr_update(dr_update),
+    .sib_open(sib_open),
+    .access_start(access_start),
+    .access_key_error(access_key_error),
+    .access_closing(sib_open[2] && !u_tap_network.u_access_sib.scan_out)
+);

@@ -1,6 +1,7 @@
 [tasks]
 length
 cover
+payload
 path
 config
 key
@@ -10,6 +11,7 @@ key
 # bits. Each solver step is one TCK edge.
 multiclock on
 length: mode prove
+payload: mode prove
 path: mode prove
 config: mode prove
 key: mode prove
@@ -18,6 +20,7 @@ cover: depth 84
 
 [engines]
 length: abc pdr
+payload: abc pdr
 path: abc pdr
 config: abc pdr
 key: abc pdr
@@ -28,6 +31,7 @@ read_slang --ignore-assertions --top amb_tap_network -G NUM_COLLARS=2 -G ACCESS_
 length: read_slang -D FORMAL -D CHECK_LENGTH --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
 path: read_slang -D FORMAL -D CHECK_PATH --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
 config: read_slang -D FORMAL -D CHECK_CONFIG --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
+payload: read_slang -D FORMAL -D CHECK_PAYLOAD --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
 key: read_slang -D FORMAL -D CHECK_KEY --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
 cover: read_slang -D FORMAL -D CHECK_COVER --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
 hierarchy -top amb_net_formal

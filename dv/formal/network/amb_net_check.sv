@@ -81,6 +81,28 @@ module amb_net_check
     return LengthW'(length);
   endfunction
 
+  // Scan bit of each SIB, counted from the TDO side, and of REG_ACCESS bit 0
+  function automatic logic [SibW-1:0][LengthW-1:0] sib_scan_bits(input logic [SibW-1:0] open);
+    logic [SibW-1:0][LengthW-1:0] bits = '0;
+    int unsigned position = 0;
+    bits[CollarSib] = LengthW'(position++);
+    if (open[CollarSib]) begin
+      for (int b = 0; b < int'(Banks); b++) begin
+        bits[BankLsb+b] = LengthW'(position++);
+        if (open[BankLsb+b]) begin
+          for (int c = b * NET_BANK_SIZE; c < int'(N) && c < (b + 1) * NET_BANK_SIZE; c++) begin
+            bits[CollarLsb+c] = LengthW'(position++);
+            if (open[CollarLsb+c]) position += NET_RESULT_W;
+          end
+        end
+      end
+    end
+    bits[StatusSib] = LengthW'(position++);
+    if (open[StatusSib]) position += STATUS_W;
+    bits[AccessSib] = LengthW'(position);
+    return bits;
+  endfunction
+
   function automatic logic [SibW-1:0] used_sibs();
     logic [SibW-1:0] used = '0;
     used[CollarSib] = 1'b1;
@@ -96,6 +118,7 @@ module amb_net_check
   // ON-PATH FLAGS AT CAPTURE-DR
   logic [SibW-1:0] sib_flag;
   logic            status_flag;
+  logic [SibW-1:0] scan_open;  // update flops at Capture-DR
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -104,18 +127,21 @@ module amb_net_check
       access_flag <= 1'b0;
       result_flag <= '0;
       path_length <= LengthW'(3);
+      scan_open   <= '0;
     end else if (tap_reset) begin
       sib_flag    <= '0;
       status_flag <= 1'b0;
       access_flag <= 1'b0;
       result_flag <= '0;
       path_length <= LengthW'(3);
+      scan_open   <= '0;
     end else if (dr_capture) begin
       sib_flag    <= sib_path(sib_open);
       status_flag <= sib_open[StatusSib];
       access_flag <= sib_open[AccessSib];
       result_flag <= result_path(sib_open);
       path_length <= length_of(sib_open);
+      scan_open   <= sib_open;
     end
   end
 
@@ -141,6 +167,17 @@ module amb_net_check
       end
     end
   end
+
+  // Scan bit that holds the tracked bit, while it is on the path
+  logic                            track_on_path;
+  logic [LengthW-1:0]              track_bit;
+  logic [   SibW-1:0][LengthW-1:0] sib_bit;
+  logic [LengthW-1:0]              access_bit;
+
+  assign track_on_path = tracking && track_count <= path_length;
+  assign track_bit = path_length - track_count;
+  assign sib_bit = sib_scan_bits(scan_open);
+  assign access_bit = sib_bit[AccessSib] + 1'b1;
 
   logic [N-1:0] result_reach;  // result TDRs that a capture now would put on the path
 
@@ -214,6 +251,8 @@ module amb_net_check
   logic p_key_error;
   // (d) length
   logic p_length;
+  // Update-DR finds the tracked bit where it stands in REG_ACCESS
+  logic p_payload;
 
   always_comb begin
     p_access_capture = access_capture == (dr_capture && sib_open[AccessSib]);
@@ -249,6 +288,14 @@ module amb_net_check
     p_key_error = access_key_error == (dr_update && access_flag && start_bit && !key_right);
 
     p_length = !(tracking && track_count == path_length) || tdo == track_value;
+
+    p_payload = 1'b1;
+    for (int k = 0; k < int'(ACCESS_W); k++) begin
+      if (dr_update && track_on_path && access_flag && access_bit + LengthW'(k) == track_bit
+          && access_shift[k] != track_value) begin
+        p_payload = 1'b0;
+      end
+    end
   end
 
   // One group per proof keeps each cone small and names each result.
@@ -272,6 +319,8 @@ module amb_net_check
       assert (p_key_error);
 `elsif CHECK_LENGTH
       assert (p_length);
+`elsif CHECK_PAYLOAD
+      assert (p_payload);
 `elsif CHECK_COVER
       // A collar result shifting on the path, a rejected key, and the tracked bit at TDO through
       // an open result
@@ -393,7 +442,30 @@ module amb_net_check
   assert property (@(posedge gclk) disable iff (!checking)
     access_key_error == (dr_update && access_flag && start_bit && !key_right));
 
-  // (d) length
+  // (d) length, and what Update-DR finds in REG_ACCESS and loads into the SIBs. The SIB load is
+  // checked here only, because its proof took about five minutes of CPU.
+  logic [SibW-1:0] sib_at_track;  // SIB whose shift flop holds the tracked bit
+
+  always_comb begin
+    for (int i = 0; i < int'(SibW); i++) begin
+      sib_at_track[i] = track_on_path && sib_flag[i] && sib_bit[i] == track_bit;
+    end
+  end
+
+  for (genvar i = 0; i < int'(SibW); i++) begin : g_sib_load
+    a_sib_load :
+    assert property (@(posedge gclk) disable iff (!checking) trst_n && $fell(
+        tck
+    ) && $past(
+        trst_n && dr_update
+    ) && sib_at_track[i] |-> sib_open[i] == track_value);
+  end
+  for (genvar k = 0; k < int'(ACCESS_W); k++) begin : g_payload
+    a_payload :
+    assert property (@(posedge gclk) disable iff (!checking)
+      dr_update && track_on_path && access_flag && access_bit + LengthW'(k) == track_bit
+        |-> access_shift[k] == track_value);
+  end
   a_length :
   assert property (@(posedge gclk) disable iff (!checking)
     tracking && track_count == path_length |-> tdo == track_value);

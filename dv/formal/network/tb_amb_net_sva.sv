@@ -252,6 +252,9 @@ module tb_amb_net_sva;
   int unsigned closes;
   int unsigned trst_open;
   int unsigned tlr_open;
+  int unsigned sib_loads;
+  int unsigned payload_checks;
+  logic update_q;
   logic [SibW-1:0] sib_open_q;
   logic closing;  // a start in Update-DR with the access SIB open
 
@@ -271,6 +274,13 @@ module tb_amb_net_sva;
         closing <= access_start && sib_open[2];
       end
       if (closing && !sib_open[2]) closing_starts <= closing_starts + 1;
+      // Update-DR with the tracked bit in a SIB or in REG_ACCESS, as the twin's own checks see it
+      update_q <= dr_update;
+      if (!tck && update_q && u_check.sib_at_track != '0) sib_loads <= sib_loads + 1;
+      if (tck && dr_update && u_check.track_on_path && access_flag
+          && u_check.track_bit >= u_check.access_bit) begin
+        payload_checks <= payload_checks + 1;
+      end
       if (trst_n && (sib_open_q & ~sib_open) != '0 && !tap_reset) closes <= closes + 1;
       if (trst_n && tap_reset && sib_open_q != '0 && sib_open == '0) tlr_open <= tlr_open + 1;
     end
@@ -291,6 +301,8 @@ module tb_amb_net_sva;
     closes = 0;
     trst_open = 0;
     tlr_open = 0;
+    sib_loads = 0;
+    payload_checks = 0;
     trst_n = 1'b0;
     tms = 1'b1;
     tdi = 1'b0;
@@ -349,14 +361,15 @@ module tb_amb_net_sva;
         ) < 8 || !lengths_checked[MaxLength] || starts < 10 || key_errors < 10 || closing_starts ==
             0 || result_captures < 10 || closes < 10 || trst_open == 0 || tlr_open == 0) begin
       $display(
-          "TEST FAILED tb_amb_net_sva: too little covered, lengths %0d (full %0d), starts %0d, key errors %0d, starts closing the SIB %0d, result captures %0d, closes %0d, trst_n open %0d, TLR open %0d",
+          "TEST FAILED tb_amb_net_sva: too little covered, lengths %0d (full %0d), starts %0d, key errors %0d, starts closing the SIB %0d, result captures %0d, closes %0d, trst_n open %0d, TLR open %0d, SIB loads %0d, payload checks %0d",
           $countones(lengths_checked), lengths_checked[MaxLength], starts, key_errors,
-          closing_starts, result_captures, closes, trst_open, tlr_open);
+          closing_starts, result_captures, closes, trst_open, tlr_open, sib_loads, payload_checks);
     end else begin
       $display(
-          "TEST PASSED tb_amb_net_sva N=%0d ACCESS_W=%0d STATUS_W=%0d: %0d scans, %0d lengths checked %0d times, starts %0d, key errors %0d, starts closing the SIB %0d, result captures %0d, closes %0d, resets with segments open %0d trst_n %0d TLR",
+          "TEST PASSED tb_amb_net_sva N=%0d ACCESS_W=%0d STATUS_W=%0d: %0d scans, %0d lengths checked %0d times, starts %0d, key errors %0d, starts closing the SIB %0d, result captures %0d, closes %0d, resets with segments open %0d trst_n %0d TLR, SIB loads %0d, payload checks %0d",
           N, ACCESS_W, STATUS_W, SCANS, $countones(lengths_checked), length_checks, starts,
-          key_errors, closing_starts, result_captures, closes, trst_open, tlr_open);
+          key_errors, closing_starts, result_captures, closes, trst_open, tlr_open, sib_loads,
+          payload_checks);
     end
     $finish;
   end

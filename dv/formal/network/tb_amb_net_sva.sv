@@ -42,8 +42,6 @@ module tb_amb_net_sva;
   logic                                     tms;
   logic                                     tdi;
   logic [       IR_W-1:0]                   ir_value;
-  logic [            3:0]                   state;
-  logic                                     network;
   logic                                     tap_reset;
   logic                                     dr_capture;
   logic                                     dr_shift;
@@ -62,15 +60,14 @@ module tb_amb_net_sva;
   logic                                     tracking;
   logic [    LengthW-1:0]                   track_count;
   logic                                     access_flag;
-  logic [          N-1:0]                   result_flag;
 
   amb_net_tap u_tap (
       .tck       (tck),
       .trst_n    (trst_n),
       .tms       (tms),
       .ir_value  (ir_value),
-      .state     (state),
-      .network   (network),
+      .state     (),
+      .network   (),
       .tap_reset (tap_reset),
       .dr_capture(dr_capture),
       .dr_shift  (dr_shift),
@@ -129,7 +126,7 @@ module tb_amb_net_sva;
       .tracking            (tracking),
       .track_count         (track_count),
       .access_flag         (access_flag),
-      .result_flag         (result_flag)
+      .result_flag         ()
   );
 
   // HOST

@@ -19,6 +19,7 @@ package amb_model_pkg;
   `include "amb_model_repair.svh"
   `include "amb_model_check.svh"
   `include "amb_scrub_queue_model.svh"
+  `include "amb_network_model.svh"
 
   // SRAM MODEL REGISTRY
   // Every macro model registers its array under its collar and spare flag at time zero.

@@ -1,0 +1,458 @@
+// ACCESS NETWORK MODEL
+// Holds the update value of every SIB and builds each NETWORK scan from it: the active path, the
+// bits to shift in for a wanted configuration and REG_ACCESS payload, every bit expected at TDO,
+// and what the SIBs and REG_ACCESS hold after the scan's Update-DR. The path is a shift register
+// of the active path's length, so a scan of any length is predicted. A SIB value of X means a
+// wrong-length scan loaded it from a captured bit that the model did not know, and only a TAP reset
+// makes the path known again.
+localparam int unsigned NET_SIBS = NET_ROOT_SIBS + NET_MAX_BANKS + MAX_COLLARS;
+localparam int unsigned NET_SIB_COLLAR = 0;
+localparam int unsigned NET_SIB_STATUS = 1;
+localparam int unsigned NET_SIB_ACCESS = 2;
+
+typedef logic [NET_SIBS-1:0] amb_net_cfg_t;  // bit numbering of the network's sib_open
+typedef logic [NET_ACCESS_W-1:0] amb_net_access_t;
+typedef bit amb_net_bits_t[];
+
+typedef enum {
+  NET_ELEM_SIB,
+  NET_ELEM_RESULT,
+  NET_ELEM_STATUS,
+  NET_ELEM_ACCESS
+} amb_net_kind_e;
+
+// One flop of the active path: a SIB by its number, or bit index of a TDR (of collar unit)
+typedef struct {
+  amb_net_kind_e kind;
+  int unsigned unit;
+  int unsigned index;
+} amb_net_elem_t;
+
+class amb_network_model;
+  int unsigned collars;
+  int unsigned banks;
+  amb_net_cfg_t sib;  // update flops
+
+  // Capture values. X is a bit the model does not know. Bits 25:4 of REG_ACCESS are always 0 and
+  // rdata is 0 whenever ready is 0, which check() applies on top of access_capture.
+  amb_net_access_t access_capture;
+  logic [NET_STATUS_W-1:0] status_capture;
+  bit [(1<<NET_RESULT_W)-1:0] result_accept[MAX_COLLARS];  // accepted values per collar
+
+  // Last scan
+  int unsigned scans = 0;
+  bit last_access_on = 1'b0;
+  amb_net_access_t last_payload;
+
+  function new(int unsigned collars);
+    this.collars = collars;
+    banks = net_banks(collars);
+    reset();
+    access_unknown();
+    status_unknown();
+    for (int unsigned c = 0; c < MAX_COLLARS; c++) result_accept[c] = '1;
+  endfunction
+
+  // SIB NUMBERS
+  static function int unsigned bank_sib(int unsigned b);
+    return NET_ROOT_SIBS + b;
+  endfunction
+
+  static function int unsigned collar_sib(int unsigned c);
+    return NET_ROOT_SIBS + NET_MAX_BANKS + c;
+  endfunction
+
+  function bit sib_exists(int unsigned s);
+    if (s < NET_ROOT_SIBS) return 1'b1;
+    if (s < collar_sib(0)) return s - NET_ROOT_SIBS < banks;
+    return s - collar_sib(0) < collars;
+  endfunction
+
+  // TAP reset: trst_n low or Test-Logic-Reset
+  function void reset();
+    sib = '0;
+  endfunction
+
+  // CAPTURE VALUES
+  function void access_unknown();
+    access_capture = 'x;
+    access_capture[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] = '0;
+  endfunction
+
+  function void access_expect(input bit ready, input bit error, input bit rejected, input bit lost,
+                              input logic [31:0] rdata = 'x);
+    access_capture = '0;
+    access_capture[NET_OUT_READY] = ready;
+    access_capture[NET_OUT_ERROR] = error;
+    access_capture[NET_OUT_REJECTED] = rejected;
+    access_capture[NET_OUT_LOST] = lost;
+    access_capture[NET_OUT_RDATA_LSB+:32] = ready ? rdata : 32'h0;
+  endfunction
+
+  function void status_unknown();
+    status_capture = 'x;
+    status_capture[30:24] = '0;
+  endfunction
+
+  function void set_result(int unsigned c, logic [NET_RESULT_W-1:0] value);
+    result_accept[c] = '0;
+    result_accept[c][value] = 1'b1;
+  endfunction
+
+  // Either of two values, e.g. a capture inside the synchronizer window of a change
+  function void set_result_either(int unsigned c, logic [NET_RESULT_W-1:0] a,
+                                  logic [NET_RESULT_W-1:0] b);
+    set_result(c, a);
+    result_accept[c][b] = 1'b1;
+  endfunction
+
+  function void set_result_any(int unsigned c);
+    result_accept[c] = '1;
+  endfunction
+
+  // Core reset asserted: until the fifth TCK rising edge each collar shows what it showed or 0
+  function void results_reset_window();
+    for (int unsigned c = 0; c < collars; c++) result_accept[c][0] = 1'b1;
+  endfunction
+
+  // From the fifth TCK rising edge after a core reset: every result 0
+  function void results_zero();
+    for (int unsigned c = 0; c < collars; c++) set_result(c, '0);
+  endfunction
+
+  // Expected bits of collar c's result, X where the accepted values differ
+  function logic [NET_RESULT_W-1:0] result_bits(int unsigned c);
+    logic [NET_RESULT_W-1:0] value = 'x;
+    bit first = 1'b1;
+    for (int unsigned v = 0; v < (1 << NET_RESULT_W); v++) begin
+      if (!result_accept[c][v]) continue;
+      if (first) value = NET_RESULT_W'(v);
+      else
+        for (int unsigned i = 0; i < NET_RESULT_W; i++)
+          if (value[i] !== 1'(v >> i)) value[i] = 1'bx;
+      first = 1'b0;
+    end
+    return value;
+  endfunction
+
+  // ACTIVE PATH
+  // Scan bit order (TDO side first): collar SIB and its segment, status SIB and STATUS, access
+  // SIB and REG_ACCESS. Empty when a SIB value on the path is unknown.
+  function bit known();
+    amb_net_elem_t p[$];
+    return build_path(p);
+  endfunction
+
+  function bit build_path(output amb_net_elem_t p[$]);
+    p.delete();
+    p.push_back('{NET_ELEM_SIB, NET_SIB_COLLAR, 0});
+    if ($isunknown(sib[NET_SIB_COLLAR])) return 1'b0;
+    if (sib[NET_SIB_COLLAR])
+      for (int unsigned b = 0; b < banks; b++) begin
+        p.push_back('{NET_ELEM_SIB, bank_sib(b), 0});
+        if ($isunknown(sib[bank_sib(b)])) return 1'b0;
+        if (!sib[bank_sib(b)]) continue;
+        for (int unsigned c = b * NET_BANK_SIZE; c < collars && c < (b + 1) * NET_BANK_SIZE; c++) begin
+          p.push_back('{NET_ELEM_SIB, collar_sib(c), 0});
+          if ($isunknown(sib[collar_sib(c)])) return 1'b0;
+          if (sib[collar_sib(c)])
+            for (int unsigned i = 0; i < NET_RESULT_W; i++) p.push_back('{NET_ELEM_RESULT, c, i});
+        end
+      end
+    p.push_back('{NET_ELEM_SIB, NET_SIB_STATUS, 0});
+    if ($isunknown(sib[NET_SIB_STATUS])) return 1'b0;
+    if (sib[NET_SIB_STATUS])
+      for (int unsigned i = 0; i < NET_STATUS_W; i++) p.push_back('{NET_ELEM_STATUS, 0, i});
+    p.push_back('{NET_ELEM_SIB, NET_SIB_ACCESS, 0});
+    if ($isunknown(sib[NET_SIB_ACCESS])) return 1'b0;
+    if (sib[NET_SIB_ACCESS])
+      for (int unsigned i = 0; i < NET_ACCESS_W; i++) p.push_back('{NET_ELEM_ACCESS, 0, i});
+    return 1'b1;
+  endfunction
+
+  function int unsigned length();
+    amb_net_elem_t p[$];
+    if (!build_path(p)) $fatal(1, "network path unknown after a wrong-length scan");
+    return p.size();
+  endfunction
+
+  // Scan bit of a path element, or -1 when it is off the path
+  function int position(amb_net_kind_e kind, int unsigned unit, int unsigned index = 0);
+    amb_net_elem_t p[$];
+    void'(build_path(p));
+    foreach (p[i]) if (p[i].kind == kind && p[i].unit == unit && p[i].index == index) return i;
+    return -1;
+  endfunction
+
+  function bit access_on();
+    return sib[NET_SIB_ACCESS] === 1'b1;
+  endfunction
+
+  function bit status_on();
+    return sib[NET_SIB_STATUS] === 1'b1;
+  endfunction
+
+  // Collar c's result is on the path
+  function bit result_on(int unsigned c);
+    return sib[NET_SIB_COLLAR] === 1'b1 && sib[bank_sib(c/NET_BANK_SIZE)] === 1'b1 &&
+        sib[collar_sib(c)] === 1'b1;
+  endfunction
+
+  // Captured value of one path element as far as the model knows it
+  function logic captured(amb_net_elem_t e);
+    logic [NET_RESULT_W-1:0] r;
+    case (e.kind)
+      NET_ELEM_SIB: return sib[e.unit];
+      NET_ELEM_RESULT: begin
+        r = result_bits(e.unit);
+        return r[e.index];
+      end
+      NET_ELEM_STATUS: return status_capture[e.index];
+      default: return access_capture[e.index];
+    endcase
+  endfunction
+
+  // CONFIGURATION
+  // Every existing SIB at its present value, unused bits 0
+  function amb_net_cfg_t current();
+    amb_net_cfg_t cfg = '0;
+    for (int unsigned s = 0; s < NET_SIBS; s++) if (sib_exists(s)) cfg[s] = sib[s];
+    return cfg;
+  endfunction
+
+  function bit reached(amb_net_cfg_t target);
+    for (int unsigned s = 0; s < NET_SIBS; s++)
+      if (sib_exists(s) && sib[s] !== target[s]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Configuration to shift in next on the way to target: SIBs on the path take their target
+  // value, except a parent that must stay or become open because an inner SIB still differs.
+  // Reaches any target in at most three scans.
+  function amb_net_cfg_t step_toward(amb_net_cfg_t target);
+    amb_net_cfg_t next = sib;
+    bit bank_on = sib[NET_SIB_COLLAR] === 1'b1;
+    bit bank_pending;
+    bit any_pending = 1'b0;
+    for (int unsigned b = 0; b < banks; b++) begin
+      bank_pending = 1'b0;
+      for (int unsigned c = b * NET_BANK_SIZE; c < collars && c < (b + 1) * NET_BANK_SIZE; c++)
+        if (bank_on && sib[bank_sib(b)] === 1'b1) next[collar_sib(c)] = target[collar_sib(c)];
+        else if (sib[collar_sib(c)] !== target[collar_sib(c)]) bank_pending = 1'b1;
+      if (bank_on) next[bank_sib(b)] = bank_pending ? 1'b1 : target[bank_sib(b)];
+      if (bank_pending || next[bank_sib(b)] !== target[bank_sib(b)]) any_pending = 1'b1;
+    end
+    next[NET_SIB_COLLAR] = any_pending ? 1'b1 : target[NET_SIB_COLLAR];
+    next[NET_SIB_STATUS] = target[NET_SIB_STATUS];
+    next[NET_SIB_ACCESS] = target[NET_SIB_ACCESS];
+    return next;
+  endfunction
+
+  // Target with the given root SIBs and every inner SIB as it stands
+  function amb_net_cfg_t with_roots(bit collar_open, bit status_open, bit access_open);
+    amb_net_cfg_t cfg = current();
+    cfg[NET_SIB_COLLAR] = collar_open;
+    cfg[NET_SIB_STATUS] = status_open;
+    cfg[NET_SIB_ACCESS] = access_open;
+    return cfg;
+  endfunction
+
+  // Target with every collar result on the path and the other root SIBs as given
+  function amb_net_cfg_t all_results(bit status_open, bit access_open);
+    amb_net_cfg_t cfg = '0;
+    cfg[NET_SIB_COLLAR] = 1'b1;
+    cfg[NET_SIB_STATUS] = status_open;
+    cfg[NET_SIB_ACCESS] = access_open;
+    for (int unsigned b = 0; b < banks; b++) cfg[bank_sib(b)] = 1'b1;
+    for (int unsigned c = 0; c < collars; c++) cfg[collar_sib(c)] = 1'b1;
+    return cfg;
+  endfunction
+
+  // REG_ACCESS PAYLOAD
+  static function amb_net_access_t payload(bit start, bit write, logic [15:0] addr,
+                                           logic [31:0] wdata,
+                                           logic [NET_KEY_W-1:0] key = NET_ACCESS_KEY);
+    amb_net_access_t value = '0;
+    value[NET_IN_START] = start;
+    value[NET_IN_KEY_LSB+:NET_KEY_W] = key;
+    value[NET_IN_WRITE] = write;
+    value[NET_IN_ADDR_LSB+:16] = addr;
+    value[NET_IN_WDATA_LSB+:32] = wdata;
+    return value;
+  endfunction
+
+  // An update with this payload (REG_ACCESS on the path) starts an access
+  static function logic starts(amb_net_access_t value);
+    if (value[NET_IN_START] === 1'b0) return 1'b0;
+    if (value[NET_IN_START] === 1'b1 && value[NET_IN_KEY_LSB+:NET_KEY_W] === NET_ACCESS_KEY)
+      return 1'b1;
+    if (value[NET_IN_START] === 1'b1 && !$isunknown(value[NET_IN_KEY_LSB+:NET_KEY_W])) return 1'b0;
+    return 1'bx;
+  endfunction
+
+  // An update with this payload is a start with a wrong key
+  static function logic key_error(amb_net_access_t value);
+    logic [NET_KEY_W-1:0] key = value[NET_IN_KEY_LSB+:NET_KEY_W];
+    if (value[NET_IN_START] === 1'b0) return 1'b0;
+    if (value[NET_IN_START] === 1'b1 && !$isunknown(key)) return key != NET_ACCESS_KEY;
+    for (int unsigned i = 0; i < NET_KEY_W; i++)
+      if (key[i] !== 1'bx && key[i] !== NET_ACCESS_KEY[i]) return value[NET_IN_START];
+    return 1'bx;
+  endfunction
+
+  // SCANS
+  // Bits to shift in for a scan of the present path length that loads next into the SIBs on the
+  // path and value into REG_ACCESS when it is on the path
+  function amb_net_bits_t scan_bits(amb_net_cfg_t next, amb_net_access_t value = '0);
+    amb_net_elem_t p[$];
+    amb_net_bits_t bits;
+    if (!build_path(p)) $fatal(1, "network path unknown after a wrong-length scan");
+    bits = new[p.size()];
+    foreach (p[i])
+      case (p[i].kind)
+        NET_ELEM_SIB: bits[i] = next[p[i].unit] === 1'b1;
+        NET_ELEM_ACCESS: bits[i] = value[p[i].index] === 1'b1;
+        default: bits[i] = 1'b0;
+      endcase
+    return bits;
+  endfunction
+
+  // Expected TDO bit i of a scan that shifts in din, X where the capture is not known. The path
+  // shows its captured bits, then the bits shifted in from the first one.
+  function logic tdo_bit(input amb_net_bits_t din, input int unsigned i);
+    amb_net_elem_t p[$];
+    void'(build_path(p));
+    if (i < p.size()) return captured(p[i]);
+    return din[i-p.size()];
+  endfunction
+
+  // Checks every TDO bit of a scan against the model; returns 1 on a match, else the first
+  // difference in msg
+  function bit check(input amb_net_bits_t din, input amb_net_bits_t dout, output string msg);
+    amb_net_elem_t p[$];
+    logic expected;
+    bit ready_seen = 1'b0;
+    bit ready_value = 1'b0;
+    msg = "";
+    if (!build_path(p)) begin
+      msg = "network path unknown";
+      return 1'b0;
+    end
+    foreach (dout[i]) begin
+      expected = i < p.size() ? captured(p[i]) : logic'(din[i-p.size()]);
+      if (i < p.size() && p[i].kind == NET_ELEM_ACCESS) begin
+        if (p[i].index == NET_OUT_READY) begin
+          ready_seen = 1'b1;
+          ready_value = dout[i];
+        end
+        if (p[i].index >= NET_OUT_RDATA_LSB && ready_seen && !ready_value) expected = 1'b0;
+      end
+      if (expected !== 1'bx && expected !== logic'(dout[i])) begin
+        msg = $sformatf("TDO bit %0d of %0d (%s) is %0d, expected %0d", i, dout.size(),
+                        elem_text(i < p.size() ? p[i] : '{NET_ELEM_SIB, 0, 0}, i < p.size()),
+                        dout[i], expected);
+        return 1'b0;
+      end
+    end
+
+    // A collar's four bits are one of its accepted values
+    for (int unsigned c = 0; c < collars; c++) begin
+      int first = -1;
+      logic [NET_RESULT_W-1:0] value;
+      foreach (p[i]) if (p[i].kind == NET_ELEM_RESULT && p[i].unit == c && p[i].index == 0) first = i;
+      if (first < 0 || first + NET_RESULT_W > dout.size()) continue;
+      for (int unsigned k = 0; k < NET_RESULT_W; k++) value[k] = dout[first+k];
+      if (!result_accept[c][value]) begin
+        msg = $sformatf("collar %0d result 0x%0h at TDO bits %0d+, accepted set 0x%04h", c, value,
+                        first, result_accept[c]);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function string elem_text(amb_net_elem_t e, bit on_path);
+    if (!on_path) return "shifted in";
+    case (e.kind)
+      NET_ELEM_SIB: return $sformatf("SIB %0d", e.unit);
+      NET_ELEM_RESULT: return $sformatf("collar %0d result bit %0d", e.unit, e.index);
+      NET_ELEM_STATUS: return $sformatf("STATUS bit %0d", e.index);
+      default: return $sformatf("REG_ACCESS bit %0d", e.index);
+    endcase
+  endfunction
+
+  // Captured fields out of the TDO bits of a scan on the present path (call before update())
+  function amb_net_access_t access_seen(input amb_net_bits_t dout);
+    amb_net_access_t value = 'x;
+    int first = position(NET_ELEM_ACCESS, 0, 0);
+    if (first < 0) return value;
+    for (int unsigned i = 0; i < NET_ACCESS_W; i++)
+      if (first + i < dout.size()) value[i] = dout[first+i];
+    return value;
+  endfunction
+
+  function logic [NET_STATUS_W-1:0] status_seen(input amb_net_bits_t dout);
+    logic [NET_STATUS_W-1:0] value = 'x;
+    int first = position(NET_ELEM_STATUS, 0, 0);
+    if (first < 0) return value;
+    for (int unsigned i = 0; i < NET_STATUS_W; i++)
+      if (first + i < dout.size()) value[i] = dout[first+i];
+    return value;
+  endfunction
+
+  function logic [NET_RESULT_W-1:0] result_seen(input amb_net_bits_t dout, int unsigned c);
+    logic [NET_RESULT_W-1:0] value = 'x;
+    int first = position(NET_ELEM_RESULT, c, 0);
+    if (first < 0) return value;
+    for (int unsigned i = 0; i < NET_RESULT_W; i++)
+      if (first + i < dout.size()) value[i] = dout[first+i];
+    return value;
+  endfunction
+
+  // Update-DR of a scan that shifted in din (any length) and read dout. After n shifts the flop
+  // at scan bit k holds captured bit k + n when that is on the path, else din[k + n - length].
+  // Sets last_access_on and last_payload (REG_ACCESS shift flops at Update-DR).
+  function void update(input amb_net_bits_t din, input amb_net_bits_t dout);
+    amb_net_elem_t p[$];
+    int unsigned n = din.size();
+    int unsigned len;
+    amb_net_cfg_t next = sib;
+    amb_net_access_t value = 'x;
+    logic [NET_ACCESS_W-1:0] seen;
+    logic bit_value;
+    if (!build_path(p)) $fatal(1, "network path unknown after a wrong-length scan");
+    len = p.size();
+    seen = access_seen(dout);
+    foreach (p[k]) begin
+      if (k + n < len) begin
+        bit_value = captured(p[k+n]);
+        if (p[k+n].kind == NET_ELEM_ACCESS && p[k+n].index >= NET_OUT_RDATA_LSB &&
+            seen[NET_OUT_READY] === 1'b0)
+          bit_value = 1'b0;
+      end else begin
+        bit_value = din[k+n-len];
+      end
+      case (p[k].kind)
+        NET_ELEM_SIB: next[p[k].unit] = bit_value;
+        NET_ELEM_ACCESS: value[p[k].index] = bit_value;
+        default: ;
+      endcase
+    end
+    last_access_on = access_on();
+    last_payload = value;
+    sib = next;
+    scans++;
+  endfunction
+
+  function string config_text();
+    string text = $sformatf("collar %b status %b access %b", sib[NET_SIB_COLLAR],
+                            sib[NET_SIB_STATUS], sib[NET_SIB_ACCESS]);
+    if (banks != 0) begin
+      text = {text, " banks "};
+      for (int b = int'(banks) - 1; b >= 0; b--) text = {text, $sformatf("%b", sib[bank_sib(b)])};
+      text = {text, " collars "};
+      for (int c = int'(collars) - 1; c >= 0; c--) text = {text, $sformatf("%b", sib[collar_sib(c)])};
+    end
+    return text;
+  endfunction
+endclass

@@ -216,10 +216,10 @@ module amb_cover_tap
   );
     instruction_cp: coverpoint value {
       bins idcode = {IR_IDCODE};
-      bins reg_access = {IR_REG_ACCESS};
-      bins status = {IR_STATUS};
+      bins network = {IR_NETWORK};
       bins bypass = {IR_BYPASS};
-      bins unused = {[4'd0 : 4'd1], [4'd3 : 4'd7], [4'd10 : 4'd14]};
+      bins freed = {4'b1000, 4'b1001};  // the flat REG_ACCESS and STATUS codes, now BYPASS
+      bins unused = {[4'd0 : 4'd1], [4'd3 : 4'd7], [4'd11 : 4'd14]};
     }
   endgroup
 

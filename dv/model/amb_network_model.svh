@@ -2,17 +2,24 @@
 // Holds the update value of every SIB and builds each NETWORK scan from it: the active path, the
 // bits to shift in for a wanted configuration and REG_ACCESS payload, every bit expected at TDO,
 // and what the SIBs and REG_ACCESS hold after the scan's Update-DR. The path is a shift register
-// of the active path's length, so a scan of any length is predicted. A SIB value of X means a
-// wrong-length scan loaded it from a captured bit that the model did not know, and only a TAP reset
-// makes the path known again.
+// of the active path's length, so a scan of any length is predicted. Every value carries a mask of
+// the bits the model knows, because the testbench turns X constants into random values. A SIB
+// that a wrong-length scan loaded from a captured bit the model did not know is unknown, and only
+// a TAP reset makes the path known again.
 localparam int unsigned NET_SIBS = NET_ROOT_SIBS + NET_MAX_BANKS + MAX_COLLARS;
 localparam int unsigned NET_SIB_COLLAR = 0;
 localparam int unsigned NET_SIB_STATUS = 1;
 localparam int unsigned NET_SIB_ACCESS = 2;
 
-typedef logic [NET_SIBS-1:0] amb_net_cfg_t;  // bit numbering of the network's sib_open
-typedef logic [NET_ACCESS_W-1:0] amb_net_access_t;
+typedef bit [NET_SIBS-1:0] amb_net_cfg_t;  // bit numbering of the network's sib_open
+typedef bit [NET_ACCESS_W-1:0] amb_net_access_t;
 typedef bit amb_net_bits_t[];
+
+typedef enum {
+  NET_NO,
+  NET_YES,
+  NET_UNKNOWN
+} amb_net_tri_e;
 
 typedef enum {
   NET_ELEM_SIB,
@@ -32,17 +39,21 @@ class amb_network_model;
   int unsigned collars;
   int unsigned banks;
   amb_net_cfg_t sib;  // update flops
+  amb_net_cfg_t sib_known;
 
-  // Capture values. X is a bit the model does not know. Bits 25:4 of REG_ACCESS are always 0 and
-  // rdata is 0 whenever ready is 0, which check() applies on top of access_capture.
+  // Capture values and the bits of them the model knows. Bits 25:4 of REG_ACCESS are always 0 and
+  // rdata is 0 whenever ready is 0, which check() applies on top of them.
   amb_net_access_t access_capture;
-  logic [NET_STATUS_W-1:0] status_capture;
+  amb_net_access_t access_known;
+  bit [NET_STATUS_W-1:0] status_capture;
+  bit [NET_STATUS_W-1:0] status_known;
   bit [(1<<NET_RESULT_W)-1:0] result_accept[MAX_COLLARS];  // accepted values per collar
 
   // Last scan
   int unsigned scans = 0;
   bit last_access_on = 1'b0;
-  amb_net_access_t last_payload;
+  amb_net_access_t last_payload;  // REG_ACCESS shift flops at Update-DR
+  amb_net_access_t last_payload_known;
 
   function new(int unsigned collars);
     this.collars = collars;
@@ -71,37 +82,49 @@ class amb_network_model;
   // TAP reset: trst_n low or Test-Logic-Reset
   function void reset();
     sib = '0;
+    sib_known = '1;
   endfunction
 
   // CAPTURE VALUES
   function void access_unknown();
-    access_capture = 'x;
-    access_capture[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] = '0;
+    access_capture = '0;
+    access_known = '0;
+    access_known[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] = '1;
   endfunction
 
+  // The next captures of REG_ACCESS; rdata is checked when rdata_known (always 0 with ready 0)
   function void access_expect(input bit ready, input bit error, input bit rejected, input bit lost,
-                              input logic [31:0] rdata = 'x);
+                              input bit [31:0] rdata = '0, input bit rdata_known = 1'b0);
     access_capture = '0;
     access_capture[NET_OUT_READY] = ready;
     access_capture[NET_OUT_ERROR] = error;
     access_capture[NET_OUT_REJECTED] = rejected;
     access_capture[NET_OUT_LOST] = lost;
     access_capture[NET_OUT_RDATA_LSB+:32] = ready ? rdata : 32'h0;
+    access_known = '1;
+    if (ready && !rdata_known) access_known[NET_OUT_RDATA_LSB+:32] = '0;
   endfunction
 
   function void status_unknown();
-    status_capture = 'x;
-    status_capture[30:24] = '0;
+    status_capture = '0;
+    status_known = '0;
+    status_known[30:24] = '1;
   endfunction
 
-  function void set_result(int unsigned c, logic [NET_RESULT_W-1:0] value);
+  function void status_expect(input bit [NET_STATUS_W-1:0] value,
+                              input bit [NET_STATUS_W-1:0] known = '1);
+    status_capture = value;
+    status_known = known;
+  endfunction
+
+  function void set_result(int unsigned c, bit [NET_RESULT_W-1:0] value);
     result_accept[c] = '0;
     result_accept[c][value] = 1'b1;
   endfunction
 
   // Either of two values, e.g. a capture inside the synchronizer window of a change
-  function void set_result_either(int unsigned c, logic [NET_RESULT_W-1:0] a,
-                                  logic [NET_RESULT_W-1:0] b);
+  function void set_result_either(int unsigned c, bit [NET_RESULT_W-1:0] a,
+                                  bit [NET_RESULT_W-1:0] b);
     set_result(c, a);
     result_accept[c][b] = 1'b1;
   endfunction
@@ -120,19 +143,22 @@ class amb_network_model;
     for (int unsigned c = 0; c < collars; c++) set_result(c, '0);
   endfunction
 
-  // Expected bits of collar c's result, X where the accepted values differ
-  function logic [NET_RESULT_W-1:0] result_bits(int unsigned c);
-    logic [NET_RESULT_W-1:0] value = 'x;
+  // Expected bits of collar c's result, and the bits on which every accepted value agrees
+  function void result_bits(input int unsigned c, output bit [NET_RESULT_W-1:0] value,
+                            output bit [NET_RESULT_W-1:0] known);
     bit first = 1'b1;
+    value = '0;
+    known = '0;
     for (int unsigned v = 0; v < (1 << NET_RESULT_W); v++) begin
       if (!result_accept[c][v]) continue;
-      if (first) value = NET_RESULT_W'(v);
-      else
-        for (int unsigned i = 0; i < NET_RESULT_W; i++)
-          if (value[i] !== 1'(v >> i)) value[i] = 1'bx;
+      if (first) begin
+        value = NET_RESULT_W'(v);
+        known = '1;
+      end else begin
+        known &= ~(value ^ NET_RESULT_W'(v));
+      end
       first = 1'b0;
     end
-    return value;
   endfunction
 
   // ACTIVE PATH
@@ -146,25 +172,25 @@ class amb_network_model;
   function bit build_path(output amb_net_elem_t p[$]);
     p.delete();
     p.push_back('{NET_ELEM_SIB, NET_SIB_COLLAR, 0});
-    if ($isunknown(sib[NET_SIB_COLLAR])) return 1'b0;
+    if (!sib_known[NET_SIB_COLLAR]) return 1'b0;
     if (sib[NET_SIB_COLLAR])
       for (int unsigned b = 0; b < banks; b++) begin
         p.push_back('{NET_ELEM_SIB, bank_sib(b), 0});
-        if ($isunknown(sib[bank_sib(b)])) return 1'b0;
+        if (!sib_known[bank_sib(b)]) return 1'b0;
         if (!sib[bank_sib(b)]) continue;
         for (int unsigned c = b * NET_BANK_SIZE; c < collars && c < (b + 1) * NET_BANK_SIZE; c++) begin
           p.push_back('{NET_ELEM_SIB, collar_sib(c), 0});
-          if ($isunknown(sib[collar_sib(c)])) return 1'b0;
+          if (!sib_known[collar_sib(c)]) return 1'b0;
           if (sib[collar_sib(c)])
             for (int unsigned i = 0; i < NET_RESULT_W; i++) p.push_back('{NET_ELEM_RESULT, c, i});
         end
       end
     p.push_back('{NET_ELEM_SIB, NET_SIB_STATUS, 0});
-    if ($isunknown(sib[NET_SIB_STATUS])) return 1'b0;
+    if (!sib_known[NET_SIB_STATUS]) return 1'b0;
     if (sib[NET_SIB_STATUS])
       for (int unsigned i = 0; i < NET_STATUS_W; i++) p.push_back('{NET_ELEM_STATUS, 0, i});
     p.push_back('{NET_ELEM_SIB, NET_SIB_ACCESS, 0});
-    if ($isunknown(sib[NET_SIB_ACCESS])) return 1'b0;
+    if (!sib_known[NET_SIB_ACCESS]) return 1'b0;
     if (sib[NET_SIB_ACCESS])
       for (int unsigned i = 0; i < NET_ACCESS_W; i++) p.push_back('{NET_ELEM_ACCESS, 0, i});
     return 1'b1;
@@ -185,30 +211,45 @@ class amb_network_model;
   endfunction
 
   function bit access_on();
-    return sib[NET_SIB_ACCESS] === 1'b1;
+    return sib_known[NET_SIB_ACCESS] && sib[NET_SIB_ACCESS];
   endfunction
 
   function bit status_on();
-    return sib[NET_SIB_STATUS] === 1'b1;
+    return sib_known[NET_SIB_STATUS] && sib[NET_SIB_STATUS];
   endfunction
 
   // Collar c's result is on the path
   function bit result_on(int unsigned c);
-    return sib[NET_SIB_COLLAR] === 1'b1 && sib[bank_sib(c/NET_BANK_SIZE)] === 1'b1 &&
-        sib[collar_sib(c)] === 1'b1;
+    return open_known(NET_SIB_COLLAR) && open_known(bank_sib(c / NET_BANK_SIZE)) &&
+        open_known(collar_sib(c));
   endfunction
 
-  // Captured value of one path element as far as the model knows it
-  function logic captured(amb_net_elem_t e);
-    logic [NET_RESULT_W-1:0] r;
+  function bit open_known(int unsigned s);
+    return sib_known[s] && sib[s];
+  endfunction
+
+  // Captured value of one path element; returns whether the model knows it
+  function bit captured(input amb_net_elem_t e, output bit value);
+    bit [NET_RESULT_W-1:0] r;
+    bit [NET_RESULT_W-1:0] r_known;
     case (e.kind)
-      NET_ELEM_SIB: return sib[e.unit];
-      NET_ELEM_RESULT: begin
-        r = result_bits(e.unit);
-        return r[e.index];
+      NET_ELEM_SIB: begin
+        value = sib[e.unit];
+        return sib_known[e.unit];
       end
-      NET_ELEM_STATUS: return status_capture[e.index];
-      default: return access_capture[e.index];
+      NET_ELEM_RESULT: begin
+        result_bits(e.unit, r, r_known);
+        value = r[e.index];
+        return r_known[e.index];
+      end
+      NET_ELEM_STATUS: begin
+        value = status_capture[e.index];
+        return status_known[e.index];
+      end
+      default: begin
+        value = access_capture[e.index];
+        return access_known[e.index];
+      end
     endcase
   endfunction
 
@@ -222,7 +263,7 @@ class amb_network_model;
 
   function bit reached(amb_net_cfg_t target);
     for (int unsigned s = 0; s < NET_SIBS; s++)
-      if (sib_exists(s) && sib[s] !== target[s]) return 1'b0;
+      if (sib_exists(s) && (!sib_known[s] || sib[s] != target[s])) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -231,16 +272,16 @@ class amb_network_model;
   // Reaches any target in at most three scans.
   function amb_net_cfg_t step_toward(amb_net_cfg_t target);
     amb_net_cfg_t next = sib;
-    bit bank_on = sib[NET_SIB_COLLAR] === 1'b1;
+    bit bank_on = open_known(NET_SIB_COLLAR);
     bit bank_pending;
     bit any_pending = 1'b0;
     for (int unsigned b = 0; b < banks; b++) begin
       bank_pending = 1'b0;
       for (int unsigned c = b * NET_BANK_SIZE; c < collars && c < (b + 1) * NET_BANK_SIZE; c++)
-        if (bank_on && sib[bank_sib(b)] === 1'b1) next[collar_sib(c)] = target[collar_sib(c)];
-        else if (sib[collar_sib(c)] !== target[collar_sib(c)]) bank_pending = 1'b1;
+        if (bank_on && open_known(bank_sib(b))) next[collar_sib(c)] = target[collar_sib(c)];
+        else if (sib[collar_sib(c)] != target[collar_sib(c)]) bank_pending = 1'b1;
       if (bank_on) next[bank_sib(b)] = bank_pending ? 1'b1 : target[bank_sib(b)];
-      if (bank_pending || next[bank_sib(b)] !== target[bank_sib(b)]) any_pending = 1'b1;
+      if (bank_pending || next[bank_sib(b)] != target[bank_sib(b)]) any_pending = 1'b1;
     end
     next[NET_SIB_COLLAR] = any_pending ? 1'b1 : target[NET_SIB_COLLAR];
     next[NET_SIB_STATUS] = target[NET_SIB_STATUS];
@@ -269,9 +310,9 @@ class amb_network_model;
   endfunction
 
   // REG_ACCESS PAYLOAD
-  static function amb_net_access_t payload(bit start, bit write, logic [15:0] addr,
-                                           logic [31:0] wdata,
-                                           logic [NET_KEY_W-1:0] key = NET_ACCESS_KEY);
+  static function amb_net_access_t payload(bit start, bit write, bit [15:0] addr,
+                                           bit [31:0] wdata,
+                                           bit [NET_KEY_W-1:0] key = NET_ACCESS_KEY);
     amb_net_access_t value = '0;
     value[NET_IN_START] = start;
     value[NET_IN_KEY_LSB+:NET_KEY_W] = key;
@@ -281,23 +322,26 @@ class amb_network_model;
     return value;
   endfunction
 
-  // An update with this payload (REG_ACCESS on the path) starts an access
-  static function logic starts(amb_net_access_t value);
-    if (value[NET_IN_START] === 1'b0) return 1'b0;
-    if (value[NET_IN_START] === 1'b1 && value[NET_IN_KEY_LSB+:NET_KEY_W] === NET_ACCESS_KEY)
-      return 1'b1;
-    if (value[NET_IN_START] === 1'b1 && !$isunknown(value[NET_IN_KEY_LSB+:NET_KEY_W])) return 1'b0;
-    return 1'bx;
+  // Whether an update with this payload (REG_ACCESS on the path) starts an access, given the
+  // bits known of it
+  static function amb_net_tri_e starts(amb_net_access_t value, amb_net_access_t known = '1);
+    bit [NET_KEY_W-1:0] key = value[NET_IN_KEY_LSB+:NET_KEY_W];
+    bit [NET_KEY_W-1:0] key_known = known[NET_IN_KEY_LSB+:NET_KEY_W];
+    if (known[NET_IN_START] && !value[NET_IN_START]) return NET_NO;
+    if (((key ^ NET_ACCESS_KEY) & key_known) != 0) return NET_NO;
+    if (known[NET_IN_START] && key_known == '1) return NET_YES;
+    return NET_UNKNOWN;
   endfunction
 
-  // An update with this payload is a start with a wrong key
-  static function logic key_error(amb_net_access_t value);
-    logic [NET_KEY_W-1:0] key = value[NET_IN_KEY_LSB+:NET_KEY_W];
-    if (value[NET_IN_START] === 1'b0) return 1'b0;
-    if (value[NET_IN_START] === 1'b1 && !$isunknown(key)) return key != NET_ACCESS_KEY;
-    for (int unsigned i = 0; i < NET_KEY_W; i++)
-      if (key[i] !== 1'bx && key[i] !== NET_ACCESS_KEY[i]) return value[NET_IN_START];
-    return 1'bx;
+  // Whether an update with this payload is a start with a wrong key
+  static function amb_net_tri_e key_error(amb_net_access_t value, amb_net_access_t known = '1);
+    bit [NET_KEY_W-1:0] key = value[NET_IN_KEY_LSB+:NET_KEY_W];
+    bit [NET_KEY_W-1:0] key_known = known[NET_IN_KEY_LSB+:NET_KEY_W];
+    bit wrong = ((key ^ NET_ACCESS_KEY) & key_known) != 0;
+    if (known[NET_IN_START] && !value[NET_IN_START]) return NET_NO;
+    if (known[NET_IN_START] && wrong) return NET_YES;
+    if (key_known == '1 && !wrong) return NET_NO;
+    return NET_UNKNOWN;
   endfunction
 
   // SCANS
@@ -310,27 +354,29 @@ class amb_network_model;
     bits = new[p.size()];
     foreach (p[i])
       case (p[i].kind)
-        NET_ELEM_SIB: bits[i] = next[p[i].unit] === 1'b1;
-        NET_ELEM_ACCESS: bits[i] = value[p[i].index] === 1'b1;
+        NET_ELEM_SIB: bits[i] = next[p[i].unit];
+        NET_ELEM_ACCESS: bits[i] = value[p[i].index];
         default: bits[i] = 1'b0;
       endcase
     return bits;
   endfunction
 
-  // Expected TDO bit i of a scan that shifts in din, X where the capture is not known. The path
+  // Expected TDO bit i of a scan that shifts in din; returns whether the model knows it. The path
   // shows its captured bits, then the bits shifted in from the first one.
-  function logic tdo_bit(input amb_net_bits_t din, input int unsigned i);
+  function bit tdo_bit(input amb_net_bits_t din, input int unsigned i, output bit value);
     amb_net_elem_t p[$];
     void'(build_path(p));
-    if (i < p.size()) return captured(p[i]);
-    return din[i-p.size()];
+    if (i < p.size()) return captured(p[i], value);
+    value = din[i-p.size()];
+    return 1'b1;
   endfunction
 
   // Checks every TDO bit of a scan against the model; returns 1 on a match, else the first
   // difference in msg
   function bit check(input amb_net_bits_t din, input amb_net_bits_t dout, output string msg);
     amb_net_elem_t p[$];
-    logic expected;
+    bit expected;
+    bit known;
     bit ready_seen = 1'b0;
     bit ready_value = 1'b0;
     msg = "";
@@ -339,15 +385,23 @@ class amb_network_model;
       return 1'b0;
     end
     foreach (dout[i]) begin
-      expected = i < p.size() ? captured(p[i]) : logic'(din[i-p.size()]);
+      if (i < p.size()) begin
+        known = captured(p[i], expected);
+      end else begin
+        known = 1'b1;
+        expected = din[i-p.size()];
+      end
       if (i < p.size() && p[i].kind == NET_ELEM_ACCESS) begin
         if (p[i].index == NET_OUT_READY) begin
           ready_seen = 1'b1;
           ready_value = dout[i];
         end
-        if (p[i].index >= NET_OUT_RDATA_LSB && ready_seen && !ready_value) expected = 1'b0;
+        if (p[i].index >= NET_OUT_RDATA_LSB && ready_seen && !ready_value) begin
+          known = 1'b1;
+          expected = 1'b0;
+        end
       end
-      if (expected !== 1'bx && expected !== logic'(dout[i])) begin
+      if (known && expected != dout[i]) begin
         msg = $sformatf("TDO bit %0d of %0d (%s) is %0d, expected %0d", i, dout.size(),
                         elem_text(i < p.size() ? p[i] : '{NET_ELEM_SIB, 0, 0}, i < p.size()),
                         dout[i], expected);
@@ -358,7 +412,7 @@ class amb_network_model;
     // A collar's four bits are one of its accepted values
     for (int unsigned c = 0; c < collars; c++) begin
       int first = -1;
-      logic [NET_RESULT_W-1:0] value;
+      bit [NET_RESULT_W-1:0] value;
       foreach (p[i]) if (p[i].kind == NET_ELEM_RESULT && p[i].unit == c && p[i].index == 0) first = i;
       if (first < 0 || first + NET_RESULT_W > dout.size()) continue;
       for (int unsigned k = 0; k < NET_RESULT_W; k++) value[k] = dout[first+k];
@@ -382,8 +436,9 @@ class amb_network_model;
   endfunction
 
   // Captured fields out of the TDO bits of a scan on the present path (call before update())
+  // (0 where the bit was not shifted out)
   function amb_net_access_t access_seen(input amb_net_bits_t dout);
-    amb_net_access_t value = 'x;
+    amb_net_access_t value = '0;
     int first = position(NET_ELEM_ACCESS, 0, 0);
     if (first < 0) return value;
     for (int unsigned i = 0; i < NET_ACCESS_W; i++)
@@ -391,8 +446,8 @@ class amb_network_model;
     return value;
   endfunction
 
-  function logic [NET_STATUS_W-1:0] status_seen(input amb_net_bits_t dout);
-    logic [NET_STATUS_W-1:0] value = 'x;
+  function bit [NET_STATUS_W-1:0] status_seen(input amb_net_bits_t dout);
+    bit [NET_STATUS_W-1:0] value = '0;
     int first = position(NET_ELEM_STATUS, 0, 0);
     if (first < 0) return value;
     for (int unsigned i = 0; i < NET_STATUS_W; i++)
@@ -400,8 +455,8 @@ class amb_network_model;
     return value;
   endfunction
 
-  function logic [NET_RESULT_W-1:0] result_seen(input amb_net_bits_t dout, int unsigned c);
-    logic [NET_RESULT_W-1:0] value = 'x;
+  function bit [NET_RESULT_W-1:0] result_seen(input amb_net_bits_t dout, int unsigned c);
+    bit [NET_RESULT_W-1:0] value = '0;
     int first = position(NET_ELEM_RESULT, c, 0);
     if (first < 0) return value;
     for (int unsigned i = 0; i < NET_RESULT_W; i++)
@@ -411,48 +466,63 @@ class amb_network_model;
 
   // Update-DR of a scan that shifted in din (any length) and read dout. After n shifts the flop
   // at scan bit k holds captured bit k + n when that is on the path, else din[k + n - length].
-  // Sets last_access_on and last_payload (REG_ACCESS shift flops at Update-DR).
+  // Sets last_access_on and last_payload with last_payload_known.
   function void update(input amb_net_bits_t din, input amb_net_bits_t dout);
     amb_net_elem_t p[$];
     int unsigned n = din.size();
     int unsigned len;
+    int ready_at;
     amb_net_cfg_t next = sib;
-    amb_net_access_t value = 'x;
-    logic [NET_ACCESS_W-1:0] seen;
-    logic bit_value;
+    amb_net_cfg_t next_known = sib_known;
+    amb_net_access_t value = '0;
+    amb_net_access_t known = '0;
+    bit bit_value;
+    bit bit_known;
     if (!build_path(p)) $fatal(1, "network path unknown after a wrong-length scan");
     len = p.size();
-    seen = access_seen(dout);
+    ready_at = position(NET_ELEM_ACCESS, 0, NET_OUT_READY);
     foreach (p[k]) begin
       if (k + n < len) begin
-        bit_value = captured(p[k+n]);
+        bit_known = captured(p[k+n], bit_value);
         if (p[k+n].kind == NET_ELEM_ACCESS && p[k+n].index >= NET_OUT_RDATA_LSB &&
-            seen[NET_OUT_READY] === 1'b0)
+            ready_at >= 0 && ready_at < int'(n) && !dout[ready_at]) begin
+          bit_known = 1'b1;
           bit_value = 1'b0;
+        end
       end else begin
+        bit_known = 1'b1;
         bit_value = din[k+n-len];
       end
       case (p[k].kind)
-        NET_ELEM_SIB: next[p[k].unit] = bit_value;
-        NET_ELEM_ACCESS: value[p[k].index] = bit_value;
+        NET_ELEM_SIB: begin
+          next[p[k].unit] = bit_value;
+          next_known[p[k].unit] = bit_known;
+        end
+        NET_ELEM_ACCESS: begin
+          value[p[k].index] = bit_value;
+          known[p[k].index] = bit_known;
+        end
         default: ;
       endcase
     end
     last_access_on = access_on();
     last_payload = value;
+    last_payload_known = known;
     sib = next;
+    sib_known = next_known;
     scans++;
   endfunction
 
+  function string sib_text(int unsigned s);
+    return sib_known[s] ? $sformatf("%0d", sib[s]) : "?";
+  endfunction
+
   function string config_text();
-    string text = $sformatf("collar %b status %b access %b", sib[NET_SIB_COLLAR],
-                            sib[NET_SIB_STATUS], sib[NET_SIB_ACCESS]);
-    if (banks != 0) begin
-      text = {text, " banks "};
-      for (int b = int'(banks) - 1; b >= 0; b--) text = {text, $sformatf("%b", sib[bank_sib(b)])};
-      text = {text, " collars "};
-      for (int c = int'(collars) - 1; c >= 0; c--) text = {text, $sformatf("%b", sib[collar_sib(c)])};
-    end
+    string text = {"collar ", sib_text(NET_SIB_COLLAR), " status ", sib_text(NET_SIB_STATUS),
+                   " access ", sib_text(NET_SIB_ACCESS), " banks "};
+    for (int b = int'(banks) - 1; b >= 0; b--) text = {text, sib_text(bank_sib(b))};
+    text = {text, " collars "};
+    for (int c = int'(collars) - 1; c >= 0; c--) text = {text, sib_text(collar_sib(c))};
     return text;
   endfunction
 endclass

@@ -145,7 +145,7 @@ package amb_tb_pkg;
     bit rejected;
     bit lost;
     logic [31:0] data;
-    logic [49:0] raw;
+    logic [NET_ACCESS_W-1:0] raw;
   } amb_tap_cap_t;
 
   // Where a trst_n pulse falls in one TCK cycle
@@ -155,13 +155,89 @@ package amb_tb_pkg;
     TRST_ACROSS_RISE
   } amb_trst_phase_e;
 
+  // IEEE 1149.1 controller states, as a follower of TMS sees them
+  typedef enum {
+    TS_TEST_LOGIC_RESET,
+    TS_RUN_IDLE,
+    TS_SELECT_DR,
+    TS_CAPTURE_DR,
+    TS_SHIFT_DR,
+    TS_EXIT1_DR,
+    TS_PAUSE_DR,
+    TS_EXIT2_DR,
+    TS_UPDATE_DR,
+    TS_SELECT_IR,
+    TS_CAPTURE_IR,
+    TS_SHIFT_IR,
+    TS_EXIT1_IR,
+    TS_PAUSE_IR,
+    TS_EXIT2_IR,
+    TS_UPDATE_IR
+  } amb_tap_state_e;
+
+  // Follows TMS at the pins and counts the cycles spent in each state, whoever drives them
+  class amb_tap_follower;
+    virtual amb_tb_if vif;
+    amb_tap_state_e state = TS_TEST_LOGIC_RESET;
+    int unsigned visits[amb_tap_state_e];
+
+    function new(virtual amb_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    static function amb_tap_state_e next(input amb_tap_state_e s, input bit tms);
+      amb_tap_state_e n;
+      case (s)
+        TS_TEST_LOGIC_RESET: n = tms ? TS_TEST_LOGIC_RESET : TS_RUN_IDLE;
+        TS_RUN_IDLE: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
+        TS_SELECT_DR: n = tms ? TS_SELECT_IR : TS_CAPTURE_DR;
+        TS_CAPTURE_DR: n = tms ? TS_EXIT1_DR : TS_SHIFT_DR;
+        TS_SHIFT_DR: n = tms ? TS_EXIT1_DR : TS_SHIFT_DR;
+        TS_EXIT1_DR: n = tms ? TS_UPDATE_DR : TS_PAUSE_DR;
+        TS_PAUSE_DR: n = tms ? TS_EXIT2_DR : TS_PAUSE_DR;
+        TS_EXIT2_DR: n = tms ? TS_UPDATE_DR : TS_SHIFT_DR;
+        TS_UPDATE_DR: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
+        TS_SELECT_IR: n = tms ? TS_TEST_LOGIC_RESET : TS_CAPTURE_IR;
+        TS_CAPTURE_IR: n = tms ? TS_EXIT1_IR : TS_SHIFT_IR;
+        TS_SHIFT_IR: n = tms ? TS_EXIT1_IR : TS_SHIFT_IR;
+        TS_EXIT1_IR: n = tms ? TS_UPDATE_IR : TS_PAUSE_IR;
+        TS_PAUSE_IR: n = tms ? TS_EXIT2_IR : TS_PAUSE_IR;
+        TS_EXIT2_IR: n = tms ? TS_UPDATE_IR : TS_SHIFT_IR;
+        default: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
+      endcase
+      return n;
+    endfunction
+
+    task automatic run();
+      forever begin
+        @(posedge vif.tck or negedge vif.trst_n);
+        if (vif.trst_n !== 1'b1) begin
+          state = TS_TEST_LOGIC_RESET;
+        end else begin
+          state = next(state, vif.tms === 1'b1);
+          visits[state]++;
+        end
+      end
+    endtask
+
+    function int unsigned count(input amb_tap_state_e s);
+      return visits.exists(s) ? visits[s] : 0;
+    endfunction
+  endclass
+
+  // Drives the TAP and reaches REG_ACCESS and STATUS through the access network. A monitor follows
+  // the pins whoever drives them (this driver, a test stepping by hand, OpenOCD), checks every TDO
+  // bit of every NETWORK scan against the network model and applies each scan's Update-DR and
+  // every TAP reset to the model.
   class amb_tap_driver;
     virtual amb_tb_if vif;
+    amb_network_model net;
     amb_tap_rest_e state = TAP_TLR;
     logic [IR_W-1:0] ir = IR_IDCODE;
     int unsigned poll_limit = 400;
     int unsigned polls_last = 0;  // not-ready captures of the last access
     int unsigned accesses = 0;
+    logic [NET_KEY_W-1:0] key = NET_ACCESS_KEY;  // key shifted with every start
     event shifted;  // the last bit of a scan was shifted, the controller is in Exit1
     event updated;  // the controller entered Update-DR or Update-IR
     // Scans leave Shift after pause_at bits for pause_len cycles in Pause and return through
@@ -170,17 +246,129 @@ package amb_tb_pkg;
     int unsigned pause_len = 1;
     int unsigned pauses = 0;  // pauses taken
 
-    function new(virtual amb_tb_if vif);
+    // Monitor state, as seen at the pins
+    amb_tap_state_e pin_state = TS_TEST_LOGIC_RESET;
+    logic [IR_W-1:0] pin_ir = IR_IDCODE;
+    logic [IR_W-1:0] ir_shift = '0;
+    bit scan_open = 1'b0;  // a NETWORK capture happened and no Update-DR or reset followed
+    amb_net_bits_t scan_in;
+    amb_net_bits_t scan_out;
+    bit scan_x = 1'b0;  // TDO was not 0 or 1 at a shift edge
+    int unsigned rises = 0;  // rising TCK edges the monitor has taken
+    event rose;
+    int unsigned net_scans = 0;  // NETWORK scans checked and applied
+    int unsigned net_bits = 0;  // TDO bits checked
+    int unsigned net_resets = 0;  // TAP resets applied to the model
+    int access_pos = -1;  // scan bit of REG_ACCESS bit 0 in the last scan of this driver
+    int status_pos = -1;
+
+    function new(virtual amb_tb_if vif, int unsigned collars = 1);
       this.vif = vif;
+      net = new(collars);
     endfunction
 
+    // MONITOR
+    task automatic watch();
+      fork
+        watch_trst();
+        watch_tck();
+      join_none
+    endtask
+
+    task automatic watch_trst();
+      forever begin
+        @(negedge vif.trst_n);
+        tap_reset("trst_n");
+      end
+    endtask
+
+    function void tap_reset(input string why);
+      if (scan_open) finish_scan(1'b0, why);
+      pin_state = TS_TEST_LOGIC_RESET;
+      pin_ir = IR_IDCODE;
+      net.reset();
+      net_resets++;
+    endfunction
+
+    task automatic watch_tck();
+      amb_tap_state_e next_state;
+      forever begin
+        @(posedge vif.tck);
+        if (vif.trst_n !== 1'b1) begin
+          if (pin_state != TS_TEST_LOGIC_RESET || net.sib !== '0) tap_reset("trst_n");
+        end else begin
+          case (pin_state)
+            TS_CAPTURE_DR:
+            if (pin_ir == IR_NETWORK) begin
+              scan_open = 1'b1;
+              scan_in = new[0];
+              scan_out = new[0];
+              scan_x = 1'b0;
+            end
+            TS_SHIFT_DR:
+            if (scan_open) begin
+              if (vif.tdo !== 1'b0 && vif.tdo !== 1'b1) scan_x = 1'b1;
+              scan_in = new[scan_in.size() + 1] (scan_in);
+              scan_out = new[scan_out.size() + 1] (scan_out);
+              scan_in[scan_in.size()-1] = vif.tdi === 1'b1;
+              scan_out[scan_out.size()-1] = vif.tdo === 1'b1;
+            end
+            TS_CAPTURE_IR: ir_shift = IR_W'(1);
+            TS_SHIFT_IR: ir_shift = {vif.tdi === 1'b1, ir_shift[IR_W-1:1]};
+            default: ;
+          endcase
+          next_state = amb_tap_follower::next(pin_state, vif.tms === 1'b1);
+          // The model takes Update-DR and Update-IR at the rising edge that enters them, half a
+          // cycle ahead of the falling edge, so that a driver starting its next scan from Update
+          // already sees the new path. A trst_n in that half cycle resets the model anyway.
+          if (next_state == TS_UPDATE_DR && scan_open) finish_scan(1'b1, "");
+          if (next_state == TS_UPDATE_IR) pin_ir = ir_shift;
+          if (next_state == TS_TEST_LOGIC_RESET && pin_state != TS_TEST_LOGIC_RESET)
+            tap_reset("Test-Logic-Reset");
+          pin_state = next_state;
+        end
+        rises++;
+        ->rose;
+      end
+    endtask
+
+    // Checks the bits of a NETWORK scan, then applies its Update-DR, or none when a reset cut it
+    function void finish_scan(input bit update, input string why);
+      string msg;
+      scan_open = 1'b0;
+      if (scan_x) amb_report::error("TDO unknown at a shift edge of a NETWORK scan");
+      if (!net.check(scan_in, scan_out, msg))
+        amb_report::error($sformatf("network scan %0d of %0d bits, path %0d (%s)%s: %s",
+                                    net_scans, scan_out.size(), net.known() ? net.length() : 0,
+                                    net.config_text(),
+                                    update ? "" : {", cut by ", why}, msg));
+      net_bits += scan_out.size();
+      if (update && net.known()) begin
+        net.update(scan_in, scan_out);
+        if (!net.known())
+          amb_report::info($sformatf(
+                           "network path unknown after a scan of %0d bits, a TAP reset recovers",
+                           scan_in.size()));
+      end
+      net_scans++;
+    endfunction
+
+    // Returns once the monitor has taken the last rising edge
+    task automatic sync(input int unsigned mark);
+      if (rises == mark) @(rose);
+    endtask
+
+    // PIN LEVEL
     // One TCK cycle: TMS and TDI change at the falling edge, TDO is read at the rising edge.
     task automatic tick(input bit tms, input bit tdi, output bit tdo);
+      int unsigned mark;
       @(negedge vif.tck);
       vif.tms = tms;
       vif.tdi = tdi;
+      mark = rises;
       @(posedge vif.tck);
       tdo = vif.tdo;
+      sync(mark);
     endtask
 
     task automatic step(input bit tms);
@@ -301,15 +489,17 @@ package amb_tb_pkg;
       pauses++;
     endtask
 
-    // Shift n bits (LSB first) from Capture onwards and end in Update
-    task automatic shift(input int unsigned bits, input logic [63:0] din, output logic [63:0] dout);
+    // Shift n bits (scan bit 0 first) from Capture onwards and end in Update. Bits beyond din
+    // shift in 0.
+    task automatic shift(input int unsigned bits, input amb_net_bits_t din,
+                         output amb_net_bits_t dout);
       bit bit_out;
       bit mid_pause;
-      dout = '0;
+      dout = new[bits];
       step(1'b0);  // Capture to Shift
       for (int unsigned i = 0; i < bits; i++) begin
         mid_pause = pause_at != 0 && i + 1 == pause_at && i + 1 < bits;
-        tick(i == bits - 1 || mid_pause, din[i], bit_out);
+        tick(i == bits - 1 || mid_pause, i < din.size() ? din[i] : 1'b0, bit_out);
         if (vif.tdo_en !== 1'b1) amb_report::error("TDO not enabled in a shift state");
         dout[i] = bit_out;
         if (mid_pause) pause(1'b0);
@@ -320,22 +510,36 @@ package amb_tb_pkg;
       ->updated;
     endtask
 
+    // Scan bits of a value, and the value of the first 64 scan bits
+    static function amb_net_bits_t bits_of(input logic [63:0] value, input int unsigned bits);
+      amb_net_bits_t result = new[bits];
+      foreach (result[i]) result[i] = i < 64 ? value[i] === 1'b1 : 1'b0;
+      return result;
+    endfunction
+
+    static function logic [63:0] word_of(input amb_net_bits_t bits, input int unsigned from = 0);
+      logic [63:0] value = '0;
+      for (int unsigned i = 0; i < 64 && from + i < bits.size(); i++) value[i] = bits[from+i];
+      return value;
+    endfunction
+
     task automatic ir_scan(input logic [IR_W-1:0] value);
-      logic [63:0] dout;
+      amb_net_bits_t dout;
       to_select_dr();
       step(1'b1);  // Select-IR-Scan
       step(1'b0);  // Capture-IR
-      shift(IR_W, 64'(value), dout);
-      amb_report::check(dout[IR_W-1:0] == 4'b0001, $sformatf(
-                        "IR capture 0x%0h, expected 0x1", dout[IR_W-1:0]));
+      shift(IR_W, bits_of(64'(value), IR_W), dout);
+      amb_report::check(word_of(dout) == 64'b0001, $sformatf(
+                        "IR capture 0x%0h, expected 0x1", word_of(dout)));
       state = TAP_UPDATE;
       ir = value;
     endtask
 
-    // With stay_in_update the next scan starts from Update-DR without passing Run-Test/Idle. TCK
-    // runs free and TMS stays high there, so the caller must start that scan at once.
-    task automatic dr_scan(input int unsigned bits, input logic [63:0] din,
-                           output logic [63:0] dout, input bit stay_in_update = 1'b0);
+    // A data register scan of any length. With stay_in_update the next scan starts from
+    // Update-DR without passing Run-Test/Idle. TCK runs free and TMS stays high there, so the
+    // caller must start that scan at once.
+    task automatic dr_scan(input int unsigned bits, input amb_net_bits_t din,
+                           output amb_net_bits_t dout, input bit stay_in_update = 1'b0);
       to_select_dr();
       step(1'b0);  // Capture-DR
       shift(bits, din, dout);
@@ -347,33 +551,103 @@ package amb_tb_pkg;
     endtask
 
     task automatic select_ir(input logic [IR_W-1:0] value);
-      if (ir != value || state == TAP_TLR) ir_scan(value);
+      if (ir != value || pin_ir != value || state == TAP_TLR) ir_scan(value);
     endtask
 
-    function amb_tap_cap_t decode(input logic [TAP_ACCESS_W-1:0] value);
+    // NETWORK SCANS
+    // One NETWORK scan of the present path length that loads next into the SIBs on the path and
+    // value into REG_ACCESS when it is on the path. Leaves the scan bits of REG_ACCESS bit 0 and
+    // STATUS bit 0 in access_pos and status_pos (-1 off the path).
+    task automatic net_scan(input amb_net_cfg_t next, input amb_net_access_t value,
+                            output amb_net_bits_t dout, input bit stay_in_update = 1'b0);
+      amb_net_bits_t din;
+      select_ir(IR_NETWORK);
+      if (!net.known()) begin
+        amb_report::error("network scan with the path unknown, a TAP reset is needed first");
+        return;
+      end
+      din = net.scan_bits(next, value);
+      access_pos = net.position(NET_ELEM_ACCESS, 0, 0);
+      status_pos = net.position(NET_ELEM_STATUS, 0, 0);
+      dr_scan(din.size(), din, dout, stay_in_update);
+    endtask
+
+    // A NETWORK scan of any length: the bits of a scan to next and value, cut or extended with
+    // fill at the TDI end
+    task automatic net_scan_bits(input int unsigned bits, input amb_net_cfg_t next,
+                                 input amb_net_access_t value, output amb_net_bits_t dout,
+                                 input bit stay_in_update = 1'b0, input bit fill = 1'b0);
+      amb_net_bits_t din;
+      select_ir(IR_NETWORK);
+      din = net.scan_bits(next, value);
+      din = new[bits] (din);
+      for (int unsigned i = net.length(); i < bits; i++) din[i] = fill;
+      access_pos = net.position(NET_ELEM_ACCESS, 0, 0);
+      status_pos = net.position(NET_ELEM_STATUS, 0, 0);
+      dr_scan(bits, din, dout, stay_in_update);
+    endtask
+
+    // Scans until the SIBs hold target. Every scan with the access SIB open captures REG_ACCESS
+    // with start 0.
+    task automatic configure(input amb_net_cfg_t target, input bit stay_in_update = 1'b0);
+      amb_net_bits_t dout;
+      int unsigned scans = 0;
+      select_ir(IR_NETWORK);
+      while (!net.reached(target)) begin
+        if (scans == 4) begin
+          amb_report::error($sformatf("network not at its target after 4 scans: %s",
+                                      net.config_text()));
+          break;
+        end
+        net_scan(net.step_toward(target), '0, dout, stay_in_update);
+        scans++;
+      end
+    endtask
+
+    // NETWORK selected and the access SIB open, so that the next scan has REG_ACCESS on its path
+    // and captures it. Other SIBs stay as they are. Opening takes one scan of the path as it
+    // stands, which captures nothing of REG_ACCESS.
+    task automatic select_access(input bit stay_in_update = 1'b0);
+      select_ir(IR_NETWORK);
+      if (!net.access_on()) configure(net.with_roots(net.sib[NET_SIB_COLLAR], net.sib[NET_SIB_STATUS],
+                                                     1'b1), stay_in_update);
+    endtask
+
+    // REGISTER ACCESS
+    function amb_tap_cap_t decode(input amb_net_access_t value);
       amb_tap_cap_t cap;
-      cap.ready = value[0];
-      cap.error = value[1];
-      cap.rejected = value[2];
-      cap.lost = value[3];
-      cap.data = value[49:18];
+      cap.ready = value[NET_OUT_READY];
+      cap.error = value[NET_OUT_ERROR];
+      cap.rejected = value[NET_OUT_REJECTED];
+      cap.lost = value[NET_OUT_LOST];
+      cap.data = value[NET_OUT_RDATA_LSB+:32];
       cap.raw = value;
       return cap;
     endfunction
 
-    function logic [TAP_ACCESS_W-1:0] encode(input bit start, input bit write,
-                                             input logic [15:0] addr, input logic [31:0] wdata);
-      return {wdata, addr, write, start};
+    function amb_net_access_t encode(input bit start, input bit write, input logic [15:0] addr,
+                                     input logic [31:0] wdata);
+      return amb_network_model::payload(start, write, addr, wdata, key);
     endfunction
 
-    // Scan REG_ACCESS once; returns what was captured ahead of the shift
+    // REG_ACCESS out of the TDO bits of the last scan of this driver
+    function amb_tap_cap_t access_cap(input amb_net_bits_t dout);
+      amb_net_access_t value = '0;
+      if (access_pos >= 0)
+        for (int unsigned i = 0; i < NET_ACCESS_W; i++)
+          if (access_pos + i < dout.size()) value[i] = dout[access_pos+i];
+      return decode(value);
+    endfunction
+
+    // Scan REG_ACCESS once, opening the access SIB first when it is closed; returns what was
+    // captured ahead of the shift
     task automatic access_scan(input bit start, input bit write, input logic [15:0] addr,
                                input logic [31:0] wdata, output amb_tap_cap_t cap,
                                input bit stay_in_update = 1'b0);
-      logic [63:0] dout;
-      select_ir(IR_REG_ACCESS);
-      dr_scan(TAP_ACCESS_W, 64'(encode(start, write, addr, wdata)), dout, stay_in_update);
-      cap = decode(dout[TAP_ACCESS_W-1:0]);
+      amb_net_bits_t dout;
+      select_access(stay_in_update);
+      net_scan(net.current(), encode(start, write, addr, wdata), dout, stay_in_update);
+      cap = access_cap(dout);
     endtask
 
     // Poll with start low until a result (ready) or a lost access shows
@@ -402,94 +676,48 @@ package amb_tb_pkg;
       access_scan(1'b1, write, addr, wdata, prior, 1'b1);
       if (prior.ready || prior.rejected || prior.lost)
         amb_report::error(
-            $sformatf("TAP capture ahead of the access to 0x%04h shows 0x%013h", addr, prior.raw));
+            $sformatf("TAP capture ahead of the access to 0x%04h shows 0x%015h", addr, prior.raw));
       access_poll(cap);
       accesses++;
     endtask
 
     task automatic read_idcode(output logic [31:0] value);
-      logic [63:0] dout;
+      amb_net_bits_t dout;
       select_ir(IR_IDCODE);
-      dr_scan(32, '0, dout);
-      value = dout[31:0];
+      dr_scan(32, bits_of('0, 32), dout);
+      value = word_of(dout)[31:0];
     endtask
 
+    // STATUS through the status SIB, opened first when it is closed. With the access SIB open the
+    // scans capture REG_ACCESS too, so a caller reads STATUS with no access outstanding.
     task automatic read_status(output logic [31:0] value);
-      logic [63:0] dout;
-      select_ir(IR_STATUS);
-      dr_scan(TAP_STATUS_W, '0, dout);
-      value = dout[31:0];
-    endtask
-  endclass
-
-  // IEEE 1149.1 controller states, as a follower of TMS sees them
-  typedef enum {
-    TS_TEST_LOGIC_RESET,
-    TS_RUN_IDLE,
-    TS_SELECT_DR,
-    TS_CAPTURE_DR,
-    TS_SHIFT_DR,
-    TS_EXIT1_DR,
-    TS_PAUSE_DR,
-    TS_EXIT2_DR,
-    TS_UPDATE_DR,
-    TS_SELECT_IR,
-    TS_CAPTURE_IR,
-    TS_SHIFT_IR,
-    TS_EXIT1_IR,
-    TS_PAUSE_IR,
-    TS_EXIT2_IR,
-    TS_UPDATE_IR
-  } amb_tap_state_e;
-
-  // Follows TMS at the pins and counts the cycles spent in each state, whoever drives them
-  class amb_tap_follower;
-    virtual amb_tb_if vif;
-    amb_tap_state_e state = TS_TEST_LOGIC_RESET;
-    int unsigned visits[amb_tap_state_e];
-
-    function new(virtual amb_tb_if vif);
-      this.vif = vif;
-    endfunction
-
-    static function amb_tap_state_e next(input amb_tap_state_e s, input bit tms);
-      amb_tap_state_e n;
-      case (s)
-        TS_TEST_LOGIC_RESET: n = tms ? TS_TEST_LOGIC_RESET : TS_RUN_IDLE;
-        TS_RUN_IDLE: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
-        TS_SELECT_DR: n = tms ? TS_SELECT_IR : TS_CAPTURE_DR;
-        TS_CAPTURE_DR: n = tms ? TS_EXIT1_DR : TS_SHIFT_DR;
-        TS_SHIFT_DR: n = tms ? TS_EXIT1_DR : TS_SHIFT_DR;
-        TS_EXIT1_DR: n = tms ? TS_UPDATE_DR : TS_PAUSE_DR;
-        TS_PAUSE_DR: n = tms ? TS_EXIT2_DR : TS_PAUSE_DR;
-        TS_EXIT2_DR: n = tms ? TS_UPDATE_DR : TS_SHIFT_DR;
-        TS_UPDATE_DR: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
-        TS_SELECT_IR: n = tms ? TS_TEST_LOGIC_RESET : TS_CAPTURE_IR;
-        TS_CAPTURE_IR: n = tms ? TS_EXIT1_IR : TS_SHIFT_IR;
-        TS_SHIFT_IR: n = tms ? TS_EXIT1_IR : TS_SHIFT_IR;
-        TS_EXIT1_IR: n = tms ? TS_UPDATE_IR : TS_PAUSE_IR;
-        TS_PAUSE_IR: n = tms ? TS_EXIT2_IR : TS_PAUSE_IR;
-        TS_EXIT2_IR: n = tms ? TS_UPDATE_IR : TS_SHIFT_IR;
-        default: n = tms ? TS_SELECT_DR : TS_RUN_IDLE;
-      endcase
-      return n;
-    endfunction
-
-    task automatic run();
-      forever begin
-        @(posedge vif.tck or negedge vif.trst_n);
-        if (vif.trst_n !== 1'b1) begin
-          state = TS_TEST_LOGIC_RESET;
-        end else begin
-          state = next(state, vif.tms === 1'b1);
-          visits[state]++;
-        end
+      amb_net_bits_t dout;
+      amb_tap_cap_t cap;
+      select_ir(IR_NETWORK);
+      if (!net.status_on())
+        configure(net.with_roots(net.sib[NET_SIB_COLLAR], 1'b1, net.sib[NET_SIB_ACCESS]));
+      net_scan(net.current(), '0, dout);
+      value = word_of(dout, status_pos)[31:0];
+      if (access_pos >= 0) begin
+        cap = access_cap(dout);
+        if (cap.ready || cap.lost || cap.rejected)
+          amb_report::error($sformatf("STATUS scan took a REG_ACCESS report 0x%015h", cap.raw));
       end
     endtask
 
-    function int unsigned count(input amb_tap_state_e s);
-      return visits.exists(s) ? visits[s] : 0;
-    endfunction
+    // Every collar result in one scan, opening the collar segment first. Other root SIBs stay
+    // as they are.
+    task automatic read_results(output logic [NET_RESULT_W-1:0] results[]);
+      amb_net_bits_t dout;
+      int first[];
+      configure(net.all_results(net.sib[NET_SIB_STATUS], net.sib[NET_SIB_ACCESS]));
+      first = new[net.collars];
+      foreach (first[c]) first[c] = net.position(NET_ELEM_RESULT, c, 0);
+      net_scan(net.current(), '0, dout);
+      results = new[net.collars];
+      foreach (results[c])
+        for (int unsigned i = 0; i < NET_RESULT_W; i++) results[c][i] = dout[first[c]+i];
+    endtask
   endclass
 
   // FUNCTIONAL TRAFFIC AND SCOREBOARD
@@ -1260,7 +1488,7 @@ package amb_tb_pkg;
       this.cfg = cfg;
       num_collars = int'(cfg.num_collars);
       apb = new(vif);
-      tap = new(vif);
+      tap = new(vif, num_collars);
       func = new[num_collars];
       foreach (func[i]) func[i] = new(vif, i, cfg.shape[i]);
     endfunction
@@ -1276,6 +1504,7 @@ package amb_tb_pkg;
     // Called once ahead of the test, after the memory models have registered their arrays
     task automatic start_drivers();
       ecc_fill_zero();
+      tap.watch();
       foreach (func[i]) begin
         automatic int k = i;
         fork

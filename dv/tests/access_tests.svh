@@ -88,15 +88,18 @@ endclass
 // IDCODE AND BYPASS
 class amb_test_idcode_bypass extends amb_access_test;
   virtual task run();
+    amb_net_bits_t bits;
     logic [63:0] dout;
     logic [63:0] pattern;
     logic [31:0] value;
-    logic [IR_W-1:0] unused_codes[3] = '{4'b0000, 4'b0101, 4'b1100};
+    // The codes of the removed REG_ACCESS and STATUS instructions select BYPASS like any other
+    logic [IR_W-1:0] unused_codes[5] = '{4'b0000, 4'b0101, 4'b1100, 4'b1000, 4'b1001};
 
     // IDCODE is the instruction after reset
     env.tap.step(1'b0);
     env.tap.state = TAP_RTI;
-    env.tap.dr_scan(32, '0, dout);
+    env.tap.dr_scan(32, env.tap.bits_of('0, 32), bits);
+    dout = env.tap.word_of(bits);
     check(dout[31:0] == cfg.idcode, $sformatf(
           "IDCODE after TRST 0x%08h, expected 0x%08h", dout[31:0], cfg.idcode));
     check(dout[0] == 1'b1, "IDCODE bit 0 is not 1");
@@ -104,14 +107,16 @@ class amb_test_idcode_bypass extends amb_access_test;
     // BYPASS: one-bit register that captures 0
     pattern = {$urandom, $urandom};
     env.tap.ir_scan(IR_BYPASS);
-    env.tap.dr_scan(48, pattern, dout);
+    env.tap.dr_scan(48, env.tap.bits_of(pattern, 48), bits);
+    dout = env.tap.word_of(bits);
     check(dout[0] == 1'b0, "BYPASS did not capture 0");
     check(dout[47:1] == pattern[46:0], $sformatf(
           "BYPASS shifted 0x%012h for 0x%012h", dout[47:1], pattern[46:0]));
     foreach (unused_codes[i]) begin
       pattern = {$urandom, $urandom};
       env.tap.ir_scan(unused_codes[i]);
-      env.tap.dr_scan(40, pattern, dout);
+      env.tap.dr_scan(40, env.tap.bits_of(pattern, 40), bits);
+      dout = env.tap.word_of(bits);
       check(dout[0] == 1'b0 && dout[39:1] == pattern[38:0], $sformatf(
             "unused instruction 0x%0h does not act as BYPASS", unused_codes[i]));
     end
@@ -121,18 +126,20 @@ class amb_test_idcode_bypass extends amb_access_test;
     repeat (5) env.tap.step(1'b1);
     env.tap.step(1'b0);
     env.tap.state = TAP_RTI;
-    env.tap.dr_scan(32, '0, dout);
+    env.tap.dr_scan(32, env.tap.bits_of('0, 32), bits);
+    dout = env.tap.word_of(bits);
     check(dout[31:0] == cfg.idcode, "IDCODE not selected after Test-Logic-Reset by TMS");
 
     // So does TRST
-    env.tap.ir_scan(IR_STATUS);
+    env.tap.ir_scan(IR_NETWORK);
     env.tap.trst_pulse();
     env.tap.step(1'b0);
     env.tap.state = TAP_RTI;
-    env.tap.dr_scan(32, '0, dout);
+    env.tap.dr_scan(32, env.tap.bits_of('0, 32), bits);
+    dout = env.tap.word_of(bits);
     check(dout[31:0] == cfg.idcode, "IDCODE not selected after TRST");
 
-    // STATUS register: core out of reset, fuse state matches the APB view
+    // STATUS through the status SIB: core out of reset, fuse state matches the APB view
     env.tap.read_status(value);
     check(value[31] == 1'b1, "TAP STATUS bit 31 (core out of reset) is 0");
     begin
@@ -659,7 +666,7 @@ class amb_test_cmd_same_cycle extends amb_access_test;
     amb_tap_cap_t cap;
     amb_tap_cap_t prior;
     bit err;
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     fork
       begin
         env.tap.access_scan(1'b1, 1'b1, REG_CMD, 32'(tap_cmd), prior, 1'b1);
@@ -714,7 +721,7 @@ class amb_test_cmd_same_cycle extends amb_access_test;
         tap_value = 32'h1000 + 32'(offset);
         apb_value = 32'h2000 + 32'(offset);
         apb_addr  = same != 0 ? REG_WALK_BASE : REG_PAUSE_CYCLES;
-        env.tap.select_ir(IR_REG_ACCESS);
+        env.tap.select_access();
         fork
           begin
             env.tap.access_scan(1'b1, 1'b1, REG_WALK_BASE, tap_value, prior, 1'b1);
@@ -727,7 +734,7 @@ class amb_test_cmd_same_cycle extends amb_access_test;
           end
         join
         check(cap.ready && !cap.error && !err, $sformatf(
-              "writes from both masters at offset %0d: TAP capture 0x%013h, APB error %0d",
+              "writes from both masters at offset %0d: TAP capture 0x%015h, APB error %0d",
               offset,
               cap.raw,
               err
@@ -976,7 +983,7 @@ class amb_test_reset_domains extends amb_access_test;
         expect_err_status(value, "after a TAP reset");
         first_capture(cap);
         check(cap.raw == 0, $sformatf(
-              "first capture after an idle TAP reset shows 0x%013h, expected all zero", cap.raw));
+              "first capture after an idle TAP reset shows 0x%015h, expected all zero", cap.raw));
       end
     end
 
@@ -984,7 +991,7 @@ class amb_test_reset_domains extends amb_access_test;
     // The access starts at the falling TCK edge in Update-DR; the reset follows it. Where the
     // reset falls against the stated start bounds, the POP count is exact.
     for (int delay = 0; delay < 40; delay += 13) begin
-      env.tap.select_ir(IR_REG_ACCESS);
+      env.tap.select_access();
       fork
         env.tap.access_scan(1'b1, 1'b1, REG_FIFO_POP, 32'h1, prior);
         begin
@@ -1037,8 +1044,8 @@ class amb_test_reset_domains extends amb_access_test;
       popped = expected.size() - count;
       check_fifo("TAP reset in mid-access");
       first_capture(cap);
-      check(cap.raw == TAP_ACCESS_W'(4'b1000), $sformatf(
-            "first capture after a TAP reset in mid-access shows 0x%013h, expected lost alone",
+      check(cap.raw == NET_ACCESS_W'(4'b1000), $sformatf(
+            "first capture after a TAP reset in mid-access shows 0x%015h, expected lost alone",
             cap.raw));
       reg_read(REG_ID, value, VIA_TAP);
       check(value == ID_VALUE && !last_cap.lost, "TAP access after a reset in mid-access failed");
@@ -1058,7 +1065,7 @@ class amb_test_reset_domains extends amb_access_test;
       expect_err_status(0, "after a core reset");
       first_capture(cap);
       check(cap.raw == 0, $sformatf(
-            "first capture after a core reset shows 0x%013h, expected all zero", cap.raw));
+            "first capture after a core reset shows 0x%015h, expected all zero", cap.raw));
       reg_expect(REG_HAMMER_COUNT, HAMMER_RESET, '1, VIA_TAP, "through the TAP after a core reset");
     end
 
@@ -1068,7 +1075,7 @@ class amb_test_reset_domains extends amb_access_test;
     // held at the TAP side and the access is answered lost. A later reset may find the result
     // held, which is kept with lost 0.
     for (int delay = 0; delay < 30; delay += 7) begin
-      env.tap.select_ir(IR_REG_ACCESS);
+      env.tap.select_access();
       fork
         env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h5A5, prior);
         begin
@@ -1086,21 +1093,21 @@ class amb_test_reset_domains extends amb_access_test;
       env.tap.access_poll(cap);
       if (reset_time < second_rise(start_time)) begin
         early_core++;
-        check(cap.raw == TAP_ACCESS_W'(4'b1001), $sformatf(
-              "core reset %0d ps into a TAP write, before its start: capture 0x%013h, expected 0x9",
+        check(cap.raw == NET_ACCESS_W'(4'b1001), $sformatf(
+              "core reset %0d ps into a TAP write, before its start: capture 0x%015h, expected 0x9",
               reset_time - start_time,
               cap.raw
               ));
       end else begin
-        check(cap.ready && !cap.error && !cap.rejected && cap.data == 0 && cap.raw[17:4] == 0,
+        check(cap.ready && !cap.error && !cap.rejected && cap.data == 0 && cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0,
               $sformatf(
-              "core reset %0d ps into a TAP write: capture 0x%013h, expected ready, rdata 0",
+              "core reset %0d ps into a TAP write: capture 0x%015h, expected ready, rdata 0",
               reset_time - start_time,
               cap.raw
               ));
       end
       info($sformatf(
-           "core reset %0d ps after the Update-DR of a TAP write: capture 0x%013h",
+           "core reset %0d ps after the Update-DR of a TAP write: capture 0x%015h",
            reset_time - start_time,
            cap.raw
            ));
@@ -1206,7 +1213,7 @@ class amb_test_reset_first_cycle extends amb_access_test;
     for (int offset = 0; offset <= 44; offset += 4) begin
       logic [31:0] written;
       written = 32'h600 + 32'(offset);
-      env.tap.select_ir(IR_REG_ACCESS);
+      env.tap.select_access();
       @(negedge env.vif.clk);
       env.vif.rst_n = 1'b0;
       fork
@@ -1227,7 +1234,7 @@ class amb_test_reset_first_cycle extends amb_access_test;
               "TAP write reported lost at offset %0d but HAMMER_COUNT is 0x%0h", offset, value));
       end else begin
         check(cap.ready && !cap.error, $sformatf(
-              "TAP write at offset %0d: capture 0x%013h", offset, cap.raw));
+              "TAP write at offset %0d: capture 0x%015h", offset, cap.raw));
         check(value == written, $sformatf(
               "TAP write reported done at offset %0d but HAMMER_COUNT is 0x%0h", offset, value));
       end
@@ -1265,11 +1272,11 @@ class amb_test_tap_poll extends amb_access_test;
         if (!cap.ready) begin
           not_ready++;
           check(!cap.rejected && !cap.lost && !cap.error && cap.data == 0, $sformatf(
-                "not-ready capture shows 0x%013h", cap.raw));
+                "not-ready capture shows 0x%015h", cap.raw));
           env.tap.access_poll(cap);
         end
         check(cap.ready && !cap.error && cap.data == expected, $sformatf(
-              "read of 0x%04h: capture 0x%013h", addr, cap.raw));
+              "read of 0x%04h: capture 0x%015h", addr, cap.raw));
       end else begin
         // A second start right away: rejected while the first is outstanding
         env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, second, prior, 1'b1);
@@ -1283,18 +1290,18 @@ class amb_test_tap_poll extends amb_access_test;
           rejected_seen++;
           env.tap.access_scan(1'b0, 1'b0, '0, '0, cap, 1'b1);
           check(cap.rejected && cap.error, $sformatf(
-                "start while outstanding not flagged rejected and error (capture 0x%013h)", cap.raw
+                "start while outstanding not flagged rejected and error (capture 0x%015h)", cap.raw
                 ));
           if (!cap.ready) env.tap.access_poll(cap);
           check(cap.ready && cap.data == expected, $sformatf(
-                "outstanding read of 0x%04h replaced or lost: capture 0x%013h", addr, cap.raw));
+                "outstanding read of 0x%04h replaced or lost: capture 0x%015h", addr, cap.raw));
         end
       end
 
       // The result is not repeated
       env.tap.access_scan(1'b0, 1'b0, '0, '0, cap);
       check(!cap.ready && !cap.rejected && !cap.lost, $sformatf(
-            "capture after the result was collected shows 0x%013h", cap.raw));
+            "capture after the result was collected shows 0x%015h", cap.raw));
       reg_expect(REG_HAMMER_COUNT, hammer, '1, VIA_APB, "after the trial");
     end
     info($sformatf(
@@ -1321,11 +1328,12 @@ class amb_test_tap_pause extends amb_access_test;
 
   virtual task run();
     int unsigned at[$];
+    amb_net_bits_t bits;
     logic [63:0] dout;
     logic [63:0] pattern;
     logic [31:0] value;
     logic [31:0] written;
-    logic [IR_W-1:0] codes[2] = '{IR_BYPASS, IR_STATUS};
+    logic [IR_W-1:0] codes[2] = '{IR_BYPASS, IR_NETWORK};
     amb_tap_follower follower;
     amb_tap_state_e paused[4] = '{TS_PAUSE_IR, TS_EXIT2_IR, TS_PAUSE_DR, TS_EXIT2_DR};
 
@@ -1344,14 +1352,17 @@ class amb_test_tap_pause extends amb_access_test;
         env.tap.pause_at = 0;
         pattern = {$urandom, $urandom};
         if (codes[i] == IR_BYPASS) begin
-          env.tap.dr_scan(40, pattern, dout);
+          env.tap.dr_scan(40, env.tap.bits_of(pattern, 40), bits);
+          dout = env.tap.word_of(bits);
           check(dout[0] == 1'b0 && dout[39:1] == pattern[38:0], $sformatf(
                 "BYPASS after an IR scan paused at bit %0d shifted 0x%010h for 0x%010h", p,
                 dout[39:0], {pattern[38:0], 1'b0}));
         end else begin
-          env.tap.dr_scan(TAP_STATUS_W, '0, dout);
-          check(dout[31] == 1'b1, $sformatf(
-                "STATUS after an IR scan paused at bit %0d reads 0x%08h", p, dout[31:0]));
+          // NETWORK scans, each bit checked against the network model, then STATUS through
+          // the status SIB
+          env.tap.read_status(value);
+          check(value[31] == 1'b1, $sformatf(
+                "STATUS after an IR scan paused at bit %0d reads 0x%08h", p, value));
         end
       end
     end
@@ -1362,7 +1373,8 @@ class amb_test_tap_pause extends amb_access_test;
       env.tap.select_ir(IR_IDCODE);
       env.tap.pause_at = at[i];
       env.tap.pause_len = 1 + $urandom_range(4);
-      env.tap.dr_scan(32, '0, dout);
+      env.tap.dr_scan(32, env.tap.bits_of('0, 32), bits);
+      dout = env.tap.word_of(bits);
       env.tap.pause_at = 0;
       check(dout[31:0] == cfg.idcode, $sformatf(
             "IDCODE scan paused at bit %0d for %0d cycles reads 0x%08h", at[i], env.tap.pause_len,
@@ -1374,15 +1386,18 @@ class amb_test_tap_pause extends amb_access_test;
       pattern = {$urandom, $urandom};
       env.tap.pause_at = at[i];
       env.tap.pause_len = 1 + $urandom_range(4);
-      env.tap.dr_scan(48, pattern, dout);
+      env.tap.dr_scan(48, env.tap.bits_of(pattern, 48), bits);
+      dout = env.tap.word_of(bits);
       env.tap.pause_at = 0;
       check(dout[0] == 1'b0 && dout[47:1] == pattern[46:0], $sformatf(
             "BYPASS scan paused at bit %0d shifted 0x%012h for 0x%012h", at[i], dout[47:0],
             {pattern[46:0], 1'b0}));
     end
 
-    // Register access: a paused start runs once, at Update, and a paused poll collects it
-    positions(TAP_ACCESS_W, at);
+    // Register access: a paused start runs once, at Update, and a paused poll collects it. The
+    // positions are in the whole NETWORK scan, 93 bits with the status SIB left open above.
+    env.tap.select_access();
+    positions(env.tap.net.length(), at);
     foreach (at[i]) begin
       written = $urandom & 32'h00FF_FFFF;
       env.tap.pause_at = at[i];
@@ -1402,18 +1417,18 @@ class amb_test_tap_pause extends amb_access_test;
     end
 
     // A start held in Pause-DR for 40 cycles runs once
-    env.tap.pause_at = TAP_ACCESS_W;
+    env.tap.pause_at = env.tap.net.length();
     env.tap.pause_len = 40;
     env.tap.access_scan(1'b1, 1'b0, REG_ID, '0, last_cap);
     env.tap.pause_at = 0;
     check(!last_cap.ready && !last_cap.rejected && !last_cap.lost, $sformatf(
-          "capture ahead of the paused start shows 0x%013h", last_cap.raw));
+          "capture ahead of the paused start shows 0x%015h", last_cap.raw));
     env.tap.access_poll(last_cap);
     check(last_cap.ready && !last_cap.error && last_cap.data == ID_VALUE, $sformatf(
-          "read of ID after a start paused before Update: capture 0x%013h", last_cap.raw));
+          "read of ID after a start paused before Update: capture 0x%015h", last_cap.raw));
     env.tap.access_scan(1'b0, 1'b0, '0, '0, last_cap);
     check(!last_cap.ready && !last_cap.rejected && !last_cap.lost, $sformatf(
-          "capture after the paused access was collected shows 0x%013h", last_cap.raw));
+          "capture after the paused access was collected shows 0x%015h", last_cap.raw));
 
     // At least 8 IR, 8 data register and 24 access scans and the held start, seen at the pins
     info($sformatf("%0d pauses taken", env.tap.pauses));
@@ -1972,6 +1987,15 @@ class amb_test_openocd_march extends amb_access_test;
       info($sformatf("%s: %0d cycles", paused[i].name(), follower.count(paused[i])));
       check(follower.count(paused[i]) > 0, $sformatf("OpenOCD never took %s", paused[i].name()));
     end
+
+    // Every NETWORK scan of the script was checked bit by bit against the network model, and the
+    // script left every collar result on the path after its one-scan read of them
+    info($sformatf("%0d network scans, %0d TDO bits checked", env.tap.net_scans, env.tap.net_bits));
+    check(env.tap.net_scans > 20, $sformatf("only %0d network scans seen", env.tap.net_scans));
+    for (int unsigned c = 0; c < cfg.num_collars; c++)
+      check(env.tap.net.result_on(c), $sformatf(
+            "collar %0d result not on the path after the script (%s)", c,
+            env.tap.net.config_text()));
 
     // What the script did must show in the registers
     status(value);

@@ -418,10 +418,10 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     snapshot(state_before);
 
     // Start, then the reset
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, kind != KIND_WINDOW, target(kind), hammer_new, prior, 1'b1);
     check(!prior.ready && !prior.lost && !prior.rejected, $sformatf(
-          "%s: capture ahead of the start shows 0x%013h", what, prior.raw));
+          "%s: capture ahead of the start shows 0x%015h", what, prior.raw));
     if (by_tms) begin
       bit tlr = 1'b0;
       fork
@@ -478,15 +478,15 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     wait_clk(DRAIN);
 
     // The first scan after the reset shows the loss and starts the next access
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, tap_write, tap_write ? REG_PAUSE_CYCLES : REG_ID, pause_new, cap);
     check(cap.lost && !cap.ready && !cap.rejected && !cap.error && cap.data == 0 &&
-          cap.raw[17:4] == 0, $sformatf(
-          "%s: first capture after the reset shows 0x%013h, expected lost alone", what, cap.raw));
+          cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0, $sformatf(
+          "%s: first capture after the reset shows 0x%015h, expected lost alone", what, cap.raw));
     env.tap.access_poll(cap);
     check(cap.ready && !cap.error && !cap.lost && !cap.rejected &&
           cap.data == (tap_write ? 32'h0 : ID_VALUE), $sformatf(
-          "%s: next TAP %s ended with capture 0x%013h", what, tap_write ? "write" : "read",
+          "%s: next TAP %s ended with capture 0x%015h", what, tap_write ? "write" : "read",
           cap.raw));
 
     // Core state: the dropped access performed at most once, nothing else changed
@@ -611,7 +611,7 @@ class amb_test_tap_reset_twice extends amb_test_tap_reset_outstanding;
         what = {names[first_tms], ", then ", names[second_tms]};
         reg_read(REG_HAMMER_COUNT, value);
         written = 32'h0400 + 32'(2 * first_tms + second_tms);
-        env.tap.select_ir(IR_REG_ACCESS);
+        env.tap.select_access();
         env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, written, prior, 1'b1);
         if (first_tms != 0) env.tap.tms_reset();
         else trst_after_start(20);
@@ -621,7 +621,7 @@ class amb_test_tap_reset_twice extends amb_test_tap_reset_outstanding;
         wait_clk(20);
         first_capture(cap);
         check(cap.lost && !cap.ready && !cap.rejected && !cap.error, $sformatf(
-              "%s: first capture shows 0x%013h, expected lost from the first reset", what,
+              "%s: first capture shows 0x%015h, expected lost from the first reset", what,
               cap.raw));
         // Both first resets come after the core started the write, so it is performed once
         reg_read(REG_HAMMER_COUNT, now);

@@ -4,15 +4,15 @@
 class amb_tap_audit_test extends amb_tap_reset_test;
   logic [31:0] window_value;  // collar window word that a TAP window read returns
 
-  function logic [TAP_ACCESS_W-1:0] cap_word(input bit ready, input bit error, input bit lost,
+  function logic [NET_ACCESS_W-1:0] cap_word(input bit ready, input bit error, input bit lost,
                                              input logic [31:0] data);
-    return {data, 14'h0, lost, 1'b0, error, ready};
+    return {data, 22'h0, lost, 1'b0, error, ready};
   endfunction
 
   task automatic expect_word(input string what, input string which, input amb_tap_cap_t cap,
-                             input logic [TAP_ACCESS_W-1:0] word);
+                             input logic [NET_ACCESS_W-1:0] word);
     check(cap.raw == word, $sformatf(
-          "%s: %s capture shows 0x%013h, expected 0x%013h", what, which, cap.raw, word));
+          "%s: %s capture shows 0x%015h, expected 0x%015h", what, which, cap.raw, word));
   endtask
 
   // Error bit of a TAP POP that the core performs now
@@ -36,9 +36,9 @@ class amb_tap_audit_test extends amb_tap_reset_test;
   task automatic launch(input kind_e kind, input logic [31:0] value, input string what,
                         output longint unsigned start_time);
     amb_tap_cap_t prior;
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, kind != KIND_WINDOW, target(kind), value, prior, 1'b1);
-    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what, prior.raw
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%015h", what, prior.raw
           ));
     @(negedge env.vif.tck);
     start_time  = $time;
@@ -69,7 +69,7 @@ class amb_test_tap_core_lost extends amb_tap_audit_test;
 
   task automatic expect_lost_answer(input string what);
     amb_tap_cap_t cap;
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     first_capture(cap);
     expect_word(what, "first", cap, cap_word(1'b1, 1'b0, 1'b1, '0));
     first_capture(cap);
@@ -113,8 +113,8 @@ class amb_test_tap_core_lost extends amb_tap_audit_test;
     env.tap.idle_edges(1);
     first_capture(cap);
     check(env.vif.rst_n === 1'b0, $sformatf("%s: core left reset during the scans", what));
-    check(!cap.ready && !cap.error && !cap.rejected && cap.raw[17:4] == 0 && cap.data == 0,
-          $sformatf("%s: capture in the core reset shows 0x%013h, expected ready 0", what, cap.raw
+    check(!cap.ready && !cap.error && !cap.rejected && cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0 && cap.data == 0,
+          $sformatf("%s: capture in the core reset shows 0x%015h, expected ready 0", what, cap.raw
           ));
     info($sformatf("%s: capture in the core reset shows lost %0d", what, cap.lost));
     release_core_after_edge();
@@ -160,7 +160,7 @@ class amb_test_tap_core_lost extends amb_tap_audit_test;
     @(posedge env.vif.tck);
     #1000;
     env.assert_core_reset();
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     first_capture(cap);
     expect_word(what, "first", cap, cap_word(1'b1, error, 1'b0, data));
     first_capture(cap);
@@ -185,7 +185,7 @@ class amb_test_tap_core_lost extends amb_tap_audit_test;
     what = $sformatf("core reset in Shift-DR of the capture of a held TAP %s", kind.name());
     held_answer(kind, error, data);
     hold_result(kind, 32'h1340 + 32'(trials), what);
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     fork
       first_capture(cap);
       begin
@@ -442,9 +442,11 @@ endclass
 
 // TAP RESET IN SHIFT-DR
 // The capture takes the held result or the lost report at the rising edge that leaves
-// Capture-DR, so trst_n after it, from 0 to 49 bits into the shift, loses the shifted word
-// without a report. The bits shifted before the reset are the captured word. While trst_n is
-// low tdo_en stays low, and TMS and TDI are ignored.
+// Capture-DR, so trst_n after it, from 0 to 49 bits of REG_ACCESS into the shift, loses the
+// shifted word without a report. The scan has REG_ACCESS on its path behind the three root SIBs,
+// so the reset comes 3 bits later than in a scan of REG_ACCESS alone, and a reset before any bit
+// is shifted is also tried. The REG_ACCESS bits shifted before the reset are the captured word.
+// While trst_n is low tdo_en stays low, and TMS and TDI are ignored.
 class amb_test_tap_shift_reset extends amb_tap_audit_test;
   // Capture-DR, the capture edge into Shift-DR, bits shifted, then trst_n held over two TCK
   // cycles with TMS and TDI toggling, and released with TMS high
@@ -479,17 +481,20 @@ class amb_test_tap_shift_reset extends amb_tap_audit_test;
     env.tap.note_reset();
   endtask
 
-  task automatic trial(input kind_e kind, input hold_e hold, input int unsigned bits);
+  // bits counts REG_ACCESS bits, -1 a reset before the first bit of the scan
+  task automatic trial(input kind_e kind, input hold_e hold, input int bits);
     string what;
     bit error;
     logic [31:0] data;
     logic [63:0] dout;
-    logic [TAP_ACCESS_W-1:0] word;
+    logic [NET_ACCESS_W-1:0] word;
     logic [63:0] mask;
+    int pos;
+    int unsigned shifted;
     trials++;
     env.tap.tck_stretch(int'(clk_ps) / 7);
     what = $sformatf(
-        "trst_n %0d bits into the shift of a capture of %s of a TAP %s",
+        "trst_n %0d bits of REG_ACCESS into the shift of a capture of %s of a TAP %s",
         bits,
         hold.name(),
         kind.name()
@@ -502,16 +507,21 @@ class amb_test_tap_shift_reset extends amb_tap_audit_test;
       env.tap.idle_edges(GAP);
       word = cap_word(1'b0, 1'b0, 1'b1, '0);
     end
-    env.tap.select_ir(IR_REG_ACCESS);
-    shift_then_trst(bits, what, dout);
-    mask = (64'h1 << bits) - 1;
-    check(((dout ^ 64'(word)) & mask) == 0, $sformatf(
-          "%s: shifted 0x%013h in the low %0d bits, captured word 0x%013h",
-          what,
-          dout & mask,
-          bits,
-          word
-          ));
+    env.tap.select_access();
+    pos = env.tap.net.position(NET_ELEM_ACCESS, 0, 0);
+    shifted = bits < 0 ? 0 : pos + bits;
+    shift_then_trst(shifted, what, dout);
+    if (bits > 0) begin
+      dout = dout >> pos;
+      mask = (64'h1 << bits) - 1;
+      check(((dout ^ 64'(word)) & mask) == 0, $sformatf(
+            "%s: shifted 0x%015h in the low %0d bits of REG_ACCESS, captured word 0x%015h",
+            what,
+            dout & mask,
+            bits,
+            word
+            ));
+    end
     env.tap.idle_edges(GAP);
     expect_capture(what, 1'b0);
     expect_model(what);
@@ -520,9 +530,10 @@ class amb_test_tap_shift_reset extends amb_tap_audit_test;
 
   virtual task run();
     kind_e kinds[3] = '{KIND_POP, KIND_WRITE, KIND_WINDOW};
-    int unsigned bits[4] = '{0, 1, 4, 49};
+    int bits[5] = '{-1, 0, 1, 4, 49};
     setup(1'b1);
     foreach (bits[b]) foreach (kinds[k]) trial(kinds[k], HOLD_RESULT, bits[b]);
+    trial(KIND_POP, HOLD_REPORT, -1);
     trial(KIND_POP, HOLD_REPORT, 0);
     trial(KIND_WRITE, HOLD_REPORT, 4);
     trial(KIND_WINDOW, HOLD_REPORT, 49);
@@ -548,9 +559,9 @@ class amb_test_tap_reset_both_taken extends amb_test_tap_reset_both;
         after_ps,
         kind.name()
     );
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, 1'b1, target(kind), 32'h1600 + 32'(trials), prior, 1'b1);
-    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what, prior.raw
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%015h", what, prior.raw
           ));
     @(negedge env.vif.tck);
     env.vif.tms = 1'b0;

@@ -130,10 +130,10 @@ class amb_tap_reset_test extends amb_test_tap_reset_outstanding;
   // request from the falling TCK edge in Update-DR, which this task passes.
   task automatic start(input kind_e kind, input logic [31:0] value, input string what);
     amb_tap_cap_t prior;
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, kind != KIND_WINDOW, target(kind), value, prior, 1'b1);
     check(!prior.ready && !prior.lost && !prior.rejected, $sformatf(
-          "%s: capture ahead of the start shows 0x%013h", what, prior.raw));
+          "%s: capture ahead of the start shows 0x%015h", what, prior.raw));
     env.tap.idle_edges(1);
   endtask
 
@@ -148,14 +148,14 @@ class amb_tap_reset_test extends amb_test_tap_reset_outstanding;
   task automatic expect_capture(input string what, input bit lost);
     amb_tap_cap_t cap;
     string shown = lost ? "lost alone" : "all zero";
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     first_capture(cap);
     check(cap.lost == lost && !cap.ready && !cap.rejected && !cap.error && cap.data == 0 &&
-          cap.raw[17:4] == 0, $sformatf(
-          "%s: first capture shows 0x%013h, expected %s", what, cap.raw, shown));
+          cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0, $sformatf(
+          "%s: first capture shows 0x%015h, expected %s", what, cap.raw, shown));
     first_capture(cap);
     check(cap.raw == 0, $sformatf(
-          "%s: second capture shows 0x%013h, expected all zero", what, cap.raw));
+          "%s: second capture shows 0x%015h, expected all zero", what, cap.raw));
   endtask
 
   // A fresh TAP write and read that must work, then the core state
@@ -163,11 +163,11 @@ class amb_tap_reset_test extends amb_test_tap_reset_outstanding;
     logic [31:0] value = 32'h0700 + 32'(trials);
     reg_write(REG_HAMMER_COUNT, value, VIA_TAP);
     check(last_cap.ready && !last_cap.error && !last_cap.lost && !last_cap.rejected, $sformatf(
-          "%s: fresh TAP write ended with capture 0x%013h", what, last_cap.raw));
+          "%s: fresh TAP write ended with capture 0x%015h", what, last_cap.raw));
     model[index_of(REG_HAMMER_COUNT)] = value;
     reg_expect(REG_HAMMER_COUNT, value, '1, VIA_TAP, {what, ", fresh TAP read"});
     check(!last_cap.lost && !last_cap.rejected, $sformatf(
-          "%s: fresh TAP read ended with capture 0x%013h", what, last_cap.raw));
+          "%s: fresh TAP read ended with capture 0x%015h", what, last_cap.raw));
     expect_model(what);
   endtask
 endclass
@@ -196,7 +196,7 @@ class amb_test_tap_capture_reset extends amb_tap_reset_test;
       end
       default: ;
     endcase
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.to_capture_dr();
     env.tap.trst_in_cycle(phase);
     env.tap.idle_edges(GAP);
@@ -555,10 +555,10 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
   // Start from the TAP; returns just after the first rising TCK edge after the Update-DR
   task automatic launch(input access_e acc, input logic [31:0] value, input string what);
     amb_tap_cap_t prior;
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, acc == ACC_WRITE || acc == ACC_POP, address(acc), value, prior,
                         1'b1);
-    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what,
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%015h", what,
                                     prior.raw));
     env.tap.idle_edges(1);
   endtask
@@ -638,14 +638,14 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     @(posedge env.vif.tck);
     pulse(1'b1, long_reset ? CORE_LONG : LOW);
     env.tap.idle_edges(gap);
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     first_capture(cap);
-    check(cap.ready && cap.error == error && !cap.rejected && !cap.lost && cap.raw[17:4] == 0 &&
+    check(cap.ready && cap.error == error && !cap.rejected && !cap.lost && cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0 &&
           cap.data == data, $sformatf(
-          "%s: capture shows 0x%013h, expected ready, error %0d, rdata 0x%08h", what, cap.raw,
+          "%s: capture shows 0x%015h, expected ready, error %0d, rdata 0x%08h", what, cap.raw,
           error, data));
     first_capture(cap);
-    check(cap.raw == 0, $sformatf("%s: second capture shows 0x%013h, expected all zero", what,
+    check(cap.raw == 0, $sformatf("%s: second capture shows 0x%015h, expected all zero", what,
                                   cap.raw));
     expect_model(what);
     expect_fresh(what);
@@ -692,14 +692,14 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
   // because a held lost answer is kept.
   task automatic expect_core_lost(input string what);
     amb_tap_cap_t cap;
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     first_capture(cap);
     check(cap.ready && cap.lost && !cap.rejected && !cap.error && cap.data == 0 &&
-          cap.raw[17:4] == 0, $sformatf(
-          "%s: first capture shows 0x%013h, expected ready and lost, error 0, rdata 0", what,
+          cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0, $sformatf(
+          "%s: first capture shows 0x%015h, expected ready and lost, error 0, rdata 0", what,
           cap.raw));
     first_capture(cap);
-    check(cap.raw == 0, $sformatf("%s: second capture shows 0x%013h, expected all zero", what,
+    check(cap.raw == 0, $sformatf("%s: second capture shows 0x%015h, expected all zero", what,
                                   cap.raw));
   endtask
 
@@ -717,13 +717,13 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     env.tap.tck_stretch(int'(clk_ps) / 7);
     what = $sformatf("rejected start pending, %s", names[reset_kind]);
     prepare(ACC_READ);
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, 1'b0, REG_PAUSE_CYCLES, '0, prior, 1'b1);
-    check(prior.raw == 0, $sformatf("%s: capture ahead of the read shows 0x%013h", what,
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the read shows 0x%015h", what,
                                     prior.raw));
     env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h0E00 + 32'(trials), prior, 1'b1);
     check(prior.raw == 0, $sformatf(
-          "%s: capture right behind the start of the read shows 0x%013h, expected it outstanding",
+          "%s: capture right behind the start of the read shows 0x%015h, expected it outstanding",
           what, prior.raw));
     env.tap.idle_edges(1);
     wait_clk(ANSWERED);
@@ -739,14 +739,14 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     if (reset_kind < 2) begin
       expect_capture(what, 1'b1);
     end else begin
-      env.tap.select_ir(IR_REG_ACCESS);
+      env.tap.select_access();
       first_capture(cap);
-      check(cap.ready && cap.error && cap.rejected && !cap.lost && cap.raw[17:4] == 0 &&
+      check(cap.ready && cap.error && cap.rejected && !cap.lost && cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0 &&
             cap.data == data, $sformatf(
-            "%s: capture shows 0x%013h, expected ready, error, rejected and rdata 0x%08h", what,
+            "%s: capture shows 0x%015h, expected ready, error, rejected and rdata 0x%08h", what,
             cap.raw, data));
       first_capture(cap);
-      check(cap.raw == 0, $sformatf("%s: second capture shows 0x%013h, expected all zero", what,
+      check(cap.raw == 0, $sformatf("%s: second capture shows 0x%015h, expected all zero", what,
                                     cap.raw));
     end
     expect_model(what);
@@ -776,9 +776,9 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     value = 32'h0D00 + 32'(trials);
     what = $sformatf("trst_n %0d ps into a TAP write behind an APB window read", at_ps);
     prepare(ACC_WINDOW);
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, value, prior, 1'b1);
-    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what,
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%015h", what,
                                     prior.raw));
     @(negedge env.vif.tck);  // the access starts; Run-Test/Idle next
     start_time = $time;
@@ -845,9 +845,9 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     value = 32'h0F00 + 32'(trials);
     what = early ? "APB reads after trst_n before the start of a TAP write" :
         "APB reads ahead of the start of a TAP write";
-    env.tap.select_ir(IR_REG_ACCESS);
+    env.tap.select_access();
     env.tap.access_scan(1'b1, 1'b1, REG_HAMMER_COUNT, value, prior, 1'b1);
-    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%013h", what,
+    check(prior.raw == 0, $sformatf("%s: capture ahead of the start shows 0x%015h", what,
                                     prior.raw));
     @(negedge env.vif.tck);
     start_time = $time;
@@ -883,7 +883,7 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     end else begin
       env.tap.access_poll(cap);
       check(cap.ready && !cap.error && !cap.lost && !cap.rejected && cap.data == 0, $sformatf(
-            "%s: TAP write ended with capture 0x%013h", what, cap.raw));
+            "%s: TAP write ended with capture 0x%015h", what, cap.raw));
       performed(KIND_WRITE, value);
     end
     expect_model(what);

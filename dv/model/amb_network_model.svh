@@ -31,8 +31,8 @@ typedef enum {
 // One flop of the active path: a SIB by its number, or bit index of a TDR (of collar unit)
 typedef struct {
   amb_net_kind_e kind;
-  int unsigned unit;
-  int unsigned index;
+  int unsigned   unit;
+  int unsigned   index;
 } amb_net_elem_t;
 
 class amb_network_model;
@@ -114,7 +114,7 @@ class amb_network_model;
   function void status_expect(input bit [NET_STATUS_W-1:0] value,
                               input bit [NET_STATUS_W-1:0] known = '1);
     status_capture = value;
-    status_known = known;
+    status_known   = known;
   endfunction
 
   function void set_result(int unsigned c, bit [NET_RESULT_W-1:0] value);
@@ -178,7 +178,9 @@ class amb_network_model;
         p.push_back('{NET_ELEM_SIB, bank_sib(b), 0});
         if (!sib_known[bank_sib(b)]) return 1'b0;
         if (!sib[bank_sib(b)]) continue;
-        for (int unsigned c = b * NET_BANK_SIZE; c < collars && c < (b + 1) * NET_BANK_SIZE; c++) begin
+        for (
+            int unsigned c = b * NET_BANK_SIZE; c < collars && c < (b + 1) * NET_BANK_SIZE; c++
+        ) begin
           p.push_back('{NET_ELEM_SIB, collar_sib(c), 0});
           if (!sib_known[collar_sib(c)]) return 1'b0;
           if (sib[collar_sib(c)])
@@ -263,7 +265,7 @@ class amb_network_model;
 
   function bit reached(amb_net_cfg_t target);
     for (int unsigned s = 0; s < NET_SIBS; s++)
-      if (sib_exists(s) && (!sib_known[s] || sib[s] != target[s])) return 1'b0;
+    if (sib_exists(s) && (!sib_known[s] || sib[s] != target[s])) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -278,8 +280,8 @@ class amb_network_model;
     for (int unsigned b = 0; b < banks; b++) begin
       bank_pending = 1'b0;
       for (int unsigned c = b * NET_BANK_SIZE; c < collars && c < (b + 1) * NET_BANK_SIZE; c++)
-        if (bank_on && open_known(bank_sib(b))) next[collar_sib(c)] = target[collar_sib(c)];
-        else if (sib[collar_sib(c)] != target[collar_sib(c)]) bank_pending = 1'b1;
+      if (bank_on && open_known(bank_sib(b))) next[collar_sib(c)] = target[collar_sib(c)];
+      else if (sib[collar_sib(c)] != target[collar_sib(c)]) bank_pending = 1'b1;
       if (bank_on) next[bank_sib(b)] = bank_pending ? 1'b1 : target[bank_sib(b)];
       if (bank_pending || next[bank_sib(b)] != target[bank_sib(b)]) any_pending = 1'b1;
     end
@@ -310,8 +312,7 @@ class amb_network_model;
   endfunction
 
   // REG_ACCESS PAYLOAD
-  static function amb_net_access_t payload(bit start, bit write, bit [15:0] addr,
-                                           bit [31:0] wdata,
+  static function amb_net_access_t payload(bit start, bit write, bit [15:0] addr, bit [31:0] wdata,
                                            bit [NET_KEY_W-1:0] key = NET_ACCESS_KEY);
     amb_net_access_t value = '0;
     value[NET_IN_START] = start;
@@ -353,11 +354,11 @@ class amb_network_model;
     if (!build_path(p)) $fatal(1, "network path unknown after a wrong-length scan");
     bits = new[p.size()];
     foreach (p[i])
-      case (p[i].kind)
-        NET_ELEM_SIB: bits[i] = next[p[i].unit];
-        NET_ELEM_ACCESS: bits[i] = value[p[i].index];
-        default: bits[i] = 1'b0;
-      endcase
+    case (p[i].kind)
+      NET_ELEM_SIB: bits[i] = next[p[i].unit];
+      NET_ELEM_ACCESS: bits[i] = value[p[i].index];
+      default: bits[i] = 1'b0;
+    endcase
     return bits;
   endfunction
 
@@ -393,7 +394,7 @@ class amb_network_model;
       end
       if (i < p.size() && p[i].kind == NET_ELEM_ACCESS) begin
         if (p[i].index == NET_OUT_READY) begin
-          ready_seen = 1'b1;
+          ready_seen  = 1'b1;
           ready_value = dout[i];
         end
         if (p[i].index >= NET_OUT_RDATA_LSB && ready_seen && !ready_value) begin
@@ -402,9 +403,16 @@ class amb_network_model;
         end
       end
       if (known && expected != dout[i]) begin
-        msg = $sformatf("TDO bit %0d of %0d (%s) is %0d, expected %0d", i, dout.size(),
-                        elem_text(i < p.size() ? p[i] : '{NET_ELEM_SIB, 0, 0}, i < p.size()),
-                        dout[i], expected);
+        msg = $sformatf(
+            "TDO bit %0d of %0d (%s) is %0d, expected %0d",
+            i,
+            dout.size(),
+            elem_text(
+                i < p.size() ? p[i] : '{NET_ELEM_SIB, 0, 0}, i < p.size()
+            ),
+            dout[i],
+            expected
+        );
         return 1'b0;
       end
     end
@@ -413,12 +421,18 @@ class amb_network_model;
     for (int unsigned c = 0; c < collars; c++) begin
       int first = -1;
       bit [NET_RESULT_W-1:0] value;
-      foreach (p[i]) if (p[i].kind == NET_ELEM_RESULT && p[i].unit == c && p[i].index == 0) first = i;
+      foreach (p[i])
+      if (p[i].kind == NET_ELEM_RESULT && p[i].unit == c && p[i].index == 0) first = i;
       if (first < 0 || first + NET_RESULT_W > dout.size()) continue;
       for (int unsigned k = 0; k < NET_RESULT_W; k++) value[k] = dout[first+k];
       if (!result_accept[c][value]) begin
-        msg = $sformatf("collar %0d result 0x%0h at TDO bits %0d+, accepted set 0x%04h", c, value,
-                        first, result_accept[c]);
+        msg = $sformatf(
+            "collar %0d result 0x%0h at TDO bits %0d+, accepted set 0x%04h",
+            c,
+            value,
+            first,
+            result_accept[c]
+        );
         return 1'b0;
       end
     end
@@ -442,7 +456,7 @@ class amb_network_model;
     int first = position(NET_ELEM_ACCESS, 0, 0);
     if (first < 0) return value;
     for (int unsigned i = 0; i < NET_ACCESS_W; i++)
-      if (first + i < dout.size()) value[i] = dout[first+i];
+    if (first + i < dout.size()) value[i] = dout[first+i];
     return value;
   endfunction
 
@@ -451,7 +465,7 @@ class amb_network_model;
     int first = position(NET_ELEM_STATUS, 0, 0);
     if (first < 0) return value;
     for (int unsigned i = 0; i < NET_STATUS_W; i++)
-      if (first + i < dout.size()) value[i] = dout[first+i];
+    if (first + i < dout.size()) value[i] = dout[first+i];
     return value;
   endfunction
 
@@ -460,7 +474,7 @@ class amb_network_model;
     int first = position(NET_ELEM_RESULT, c, 0);
     if (first < 0) return value;
     for (int unsigned i = 0; i < NET_RESULT_W; i++)
-      if (first + i < dout.size()) value[i] = dout[first+i];
+    if (first + i < dout.size()) value[i] = dout[first+i];
     return value;
   endfunction
 
@@ -518,8 +532,15 @@ class amb_network_model;
   endfunction
 
   function string config_text();
-    string text = {"collar ", sib_text(NET_SIB_COLLAR), " status ", sib_text(NET_SIB_STATUS),
-                   " access ", sib_text(NET_SIB_ACCESS), " banks "};
+    string text = {
+      "collar ",
+      sib_text(NET_SIB_COLLAR),
+      " status ",
+      sib_text(NET_SIB_STATUS),
+      " access ",
+      sib_text(NET_SIB_ACCESS),
+      " banks "
+    };
     for (int b = int'(banks) - 1; b >= 0; b--) text = {text, sib_text(bank_sib(b))};
     text = {text, " collars "};
     for (int c = int'(collars) - 1; c >= 0; c--) text = {text, sib_text(collar_sib(c))};

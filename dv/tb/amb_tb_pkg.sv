@@ -145,6 +145,7 @@ package amb_tb_pkg;
     bit rejected;
     bit lost;
     logic [31:0] data;
+    logic [NET_OUT_RDATA_LSB-NET_OUT_LOST-2:0] zero;  // bits 25:4
     logic [NET_ACCESS_W-1:0] raw;
   } amb_tap_cap_t;
 
@@ -337,11 +338,10 @@ package amb_tb_pkg;
       string msg;
       scan_open = 1'b0;
       if (scan_x) amb_report::error("TDO unknown at a shift edge of a NETWORK scan");
-      if (!net.check(scan_in, scan_out, msg))
-        amb_report::error($sformatf("network scan %0d of %0d bits, path %0d (%s)%s: %s",
-                                    net_scans, scan_out.size(), net.known() ? net.length() : 0,
-                                    net.config_text(),
-                                    update ? "" : {", cut by ", why}, msg));
+      amb_report::check(net.check(scan_in, scan_out, msg), $sformatf(
+                        "network scan %0d of %0d bits, path %0d (%s)%s: %s", net_scans,
+                        scan_out.size(), net.known() ? net.length() : 0, net.config_text(),
+                        update ? "" : {", cut by ", why}, msg));
       net_bits += scan_out.size();
       if (update && net.known()) begin
         net.update(scan_in, scan_out);
@@ -609,8 +609,9 @@ package amb_tb_pkg;
     // stands, which captures nothing of REG_ACCESS.
     task automatic select_access(input bit stay_in_update = 1'b0);
       select_ir(IR_NETWORK);
-      if (!net.access_on()) configure(net.with_roots(net.sib[NET_SIB_COLLAR], net.sib[NET_SIB_STATUS],
-                                                     1'b1), stay_in_update);
+      if (!net.access_on())
+        configure(net.with_roots(net.sib[NET_SIB_COLLAR], net.sib[NET_SIB_STATUS], 1'b1),
+                  stay_in_update);
     endtask
 
     // REGISTER ACCESS
@@ -621,6 +622,7 @@ package amb_tb_pkg;
       cap.rejected = value[NET_OUT_REJECTED];
       cap.lost = value[NET_OUT_LOST];
       cap.data = value[NET_OUT_RDATA_LSB+:32];
+      cap.zero = value[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1];
       cap.raw = value;
       return cap;
     endfunction

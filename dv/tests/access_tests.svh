@@ -660,7 +660,8 @@ endclass
 
 // TAP AND APB COMMANDS IN ONE CYCLE
 class amb_test_cmd_same_cycle extends amb_access_test;
-  // One trial: the TAP writes tap_cmd, the APB writes apb_cmd offset cycles after Update-DR
+  // One trial: the TAP writes tap_cmd, the APB writes apb_cmd offset cycles after the Update-DR of
+  // the start scan, with the access SIB opened ahead of it
   task automatic trial(input amb_cmd_e tap_cmd, input amb_cmd_e apb_cmd, input int offset,
                        output bit tap_err, output bit apb_err);
     amb_tap_cap_t cap;
@@ -988,8 +989,9 @@ class amb_test_reset_domains extends amb_access_test;
     end
 
     // TAP reset in mid-access: the POP happens once or not at all, and the loss is reported.
-    // The access starts at the falling TCK edge in Update-DR; the reset follows it. Where the
-    // reset falls against the stated start bounds, the POP count is exact.
+    // The access starts at the falling TCK edge in Update-DR of the scan with REG_ACCESS on its
+    // path (the access SIB is opened ahead of it); the reset follows it. Where the reset falls
+    // against the stated start bounds, the POP count is exact.
     for (int delay = 0; delay < 40; delay += 13) begin
       env.tap.select_access();
       fork
@@ -1099,7 +1101,7 @@ class amb_test_reset_domains extends amb_access_test;
               cap.raw
               ));
       end else begin
-        check(cap.ready && !cap.error && !cap.rejected && cap.data == 0 && cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0,
+        check(cap.ready && !cap.error && !cap.rejected && cap.data == 0 && cap.zero == 0,
               $sformatf(
               "core reset %0d ps into a TAP write: capture 0x%015h, expected ready, rdata 0",
               reset_time - start_time,
@@ -1209,7 +1211,8 @@ class amb_test_reset_first_cycle extends amb_access_test;
           "TMS 0,1,0,0 after TRST release shifted 0x%08h, expected IDCODE", dout[31:0]));
 
     // TAP request rising around the end of a core reset: performed once or reported lost.
-    // The release moves from ahead of the Update-DR of the start to after it.
+    // The release moves from ahead of the Update-DR of the start to after it. The start scan is
+    // 61 bits (three root SIBs ahead of REG_ACCESS), and the offsets run from its last shift.
     for (int offset = 0; offset <= 44; offset += 4) begin
       logic [31:0] written;
       written = 32'h600 + 32'(offset);

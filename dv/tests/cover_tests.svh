@@ -417,7 +417,8 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
     tap_write = trial_no % 3 == 0;
     snapshot(state_before);
 
-    // Start, then the reset
+    // Start, then the reset. The access SIB is opened ahead of the start scan, so the edges are
+    // counted from the Update-DR of the scan with REG_ACCESS on its path.
     env.tap.select_access();
     env.tap.access_scan(1'b1, kind != KIND_WINDOW, target(kind), hammer_new, prior, 1'b1);
     check(!prior.ready && !prior.lost && !prior.rejected, $sformatf(
@@ -477,11 +478,12 @@ class amb_test_tap_reset_outstanding extends amb_test_reset_domains;
             what, waited, idle_wait[apb_write]));
     wait_clk(DRAIN);
 
-    // The first scan after the reset shows the loss and starts the next access
+    // The first scan with REG_ACCESS on its path after the reset shows the loss and starts the next
+    // access. The reset closed the access SIB, and the scan that opens it captures nothing.
     env.tap.select_access();
     env.tap.access_scan(1'b1, tap_write, tap_write ? REG_PAUSE_CYCLES : REG_ID, pause_new, cap);
     check(cap.lost && !cap.ready && !cap.rejected && !cap.error && cap.data == 0 &&
-          cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0, $sformatf(
+          cap.zero == 0, $sformatf(
           "%s: first capture after the reset shows 0x%015h, expected lost alone", what, cap.raw));
     env.tap.access_poll(cap);
     check(cap.ready && !cap.error && !cap.lost && !cap.rejected &&

@@ -32,7 +32,8 @@ class amb_tap_audit_test extends amb_tap_reset_test;
   endtask
 
   // Start from the TAP and return at the falling TCK edge in Update-DR, where the access starts,
-  // with TMS low so that Run-Test/Idle follows
+  // with TMS low so that Run-Test/Idle follows. The access SIB is open ahead of the start scan, so
+  // the edge counts run from the Update-DR of the scan with REG_ACCESS on its path.
   task automatic launch(input kind_e kind, input logic [31:0] value, input string what,
                         output longint unsigned start_time);
     amb_tap_cap_t prior;
@@ -113,9 +114,9 @@ class amb_test_tap_core_lost extends amb_tap_audit_test;
     env.tap.idle_edges(1);
     first_capture(cap);
     check(env.vif.rst_n === 1'b0, $sformatf("%s: core left reset during the scans", what));
-    check(!cap.ready && !cap.error && !cap.rejected && cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0 && cap.data == 0,
-          $sformatf("%s: capture in the core reset shows 0x%015h, expected ready 0", what, cap.raw
-          ));
+    check(
+        !cap.ready && !cap.error && !cap.rejected && cap.zero == 0 && cap.data == 0,
+        $sformatf("%s: capture in the core reset shows 0x%015h, expected ready 0", what, cap.raw));
     info($sformatf("%s: capture in the core reset shows lost %0d", what, cap.lost));
     release_core_after_edge();
     env.tap.idle_edges(GAP);
@@ -189,7 +190,8 @@ class amb_test_tap_core_lost extends amb_tap_audit_test;
     fork
       first_capture(cap);
       begin
-        // Select-DR, Capture-DR and Shift-DR take the first three edges
+        // Select-DR, Capture-DR and Shift-DR take the first three edges. The scan is 61 bits,
+        // the three root SIBs ahead of REG_ACCESS, so the reset falls in its REG_ACCESS bits.
         repeat (12) @(posedge env.vif.tck);
         #1000;
         reset_time = $time;

@@ -127,7 +127,9 @@ class amb_tap_reset_test extends amb_test_tap_reset_outstanding;
   endtask
 
   // Start an access from the TAP and leave the controller in Run-Test/Idle. The core sees the
-  // request from the falling TCK edge in Update-DR, which this task passes.
+  // request from the falling TCK edge in Update-DR, which this task passes. The access SIB is
+  // opened ahead of the start scan, so every TCK edge count of these tests runs from the Update-DR
+  // of a scan with REG_ACCESS on its path.
   task automatic start(input kind_e kind, input logic [31:0] value, input string what);
     amb_tap_cap_t prior;
     env.tap.select_access();
@@ -144,14 +146,16 @@ class amb_tap_reset_test extends amb_test_tap_reset_outstanding;
     performed(kind, value);
   endtask
 
-  // The first capture after the resets, and the one after it, which must show nothing
+  // The first capture after the resets, and the one after it, which must show nothing. A TAP
+  // reset closes the access SIB, so the first capture comes after the NETWORK IR scan and the
+  // 3-bit scan that opens the SIB, neither of which captures REG_ACCESS.
   task automatic expect_capture(input string what, input bit lost);
     amb_tap_cap_t cap;
     string shown = lost ? "lost alone" : "all zero";
     env.tap.select_access();
     first_capture(cap);
     check(cap.lost == lost && !cap.ready && !cap.rejected && !cap.error && cap.data == 0 &&
-          cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0, $sformatf(
+          cap.zero == 0, $sformatf(
           "%s: first capture shows 0x%015h, expected %s", what, cap.raw, shown));
     first_capture(cap);
     check(cap.raw == 0, $sformatf(
@@ -640,7 +644,7 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     env.tap.idle_edges(gap);
     env.tap.select_access();
     first_capture(cap);
-    check(cap.ready && cap.error == error && !cap.rejected && !cap.lost && cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0 &&
+    check(cap.ready && cap.error == error && !cap.rejected && !cap.lost && cap.zero == 0 &&
           cap.data == data, $sformatf(
           "%s: capture shows 0x%015h, expected ready, error %0d, rdata 0x%08h", what, cap.raw,
           error, data));
@@ -695,7 +699,7 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     env.tap.select_access();
     first_capture(cap);
     check(cap.ready && cap.lost && !cap.rejected && !cap.error && cap.data == 0 &&
-          cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0, $sformatf(
+          cap.zero == 0, $sformatf(
           "%s: first capture shows 0x%015h, expected ready and lost, error 0, rdata 0", what,
           cap.raw));
     first_capture(cap);
@@ -741,7 +745,7 @@ class amb_test_tap_reset_kept extends amb_tap_reset_test;
     end else begin
       env.tap.select_access();
       first_capture(cap);
-      check(cap.ready && cap.error && cap.rejected && !cap.lost && cap.raw[NET_OUT_RDATA_LSB-1:NET_OUT_LOST+1] == 0 &&
+      check(cap.ready && cap.error && cap.rejected && !cap.lost && cap.zero == 0 &&
             cap.data == data, $sformatf(
             "%s: capture shows 0x%015h, expected ready, error, rejected and rdata 0x%08h", what,
             cap.raw, data));

@@ -1,0 +1,1142 @@
+// Top-level tests of the access network, every TDO bit checked against the network model.
+
+// SHARED HELPERS
+// Scans of any length from Run-Test/Idle, Update or Test-Logic-Reset, checked bit by bit against
+// the model and then applied to it. REG_ACCESS expectations are set by each test from the register
+// access protocol, results from COLLAR_STATUS as the model and the specification predict it.
+class amb_network_test extends amb_test_reset_domains;
+  localparam int unsigned ANSWERED = 300;  // clk cycles after a start by which the result is held
+
+  typedef enum {
+    EXIT_UPDATE,  // Exit1, Update-DR, Run-Test/Idle
+    EXIT_TLR,  // TMS high from the last shift on: Exit1, Update-DR, Select-DR, Select-IR, TLR
+    EXIT_TRST  // trst_n pulse in Shift-DR after the last shift
+  } exit_e;
+
+  amb_network_model net;
+  longint unsigned tck_cycles = 0;  // rising TCK edges of the scans made here
+  int unsigned net_scans = 0;
+  int rst_fall_at = -1;  // next scan: rst_n falls this many rising edges before its capture edge
+  logic [15:0] watch_regs[$];
+  logic [31:0] watch_values[$];
+  logic [NET_RESULT_W-1:0] result_now[];  // expected result per collar
+
+  // The model of the network behind the TAP driver; every scan of the test goes through it
+  function void bind_model();
+    net = new(int'(cfg.num_collars));
+    result_now = new[int'(cfg.num_collars)];
+    foreach (result_now[c]) result_now[c] = '0;
+    net.results_zero();
+    net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+  endfunction
+
+  // TAP STEPS
+  task automatic step(input bit tms);
+    env.tap.step(tms);
+    tck_cycles++;
+  endtask
+
+  task automatic tick(input bit tms, input bit tdi, output bit tdo);
+    env.tap.tick(tms, tdi, tdo);
+    tck_cycles++;
+  endtask
+
+  task automatic drop_core_reset();
+    #1000;
+    env.vif.rst_n = 1'b0;
+  endtask
+
+  // Capture-DR and Shift-DR of NETWORK, din shifted LSB first, then the exit. The capture edge is
+  // the rising edge that enters Shift-DR. With rst_fall_at >= 0, rst_n falls 1 ns after the
+  // rising edge that lies that many edges before the capture edge (idle edges are added in
+  // Run-Test/Idle for more than three).
+  task automatic raw_scan(input amb_net_bits_t din, output amb_net_bits_t dout,
+                          input exit_e how = EXIT_UPDATE);
+    int unsigned n = din.size();
+    bit out_bit;
+    env.tap.select_ir(IR_NETWORK);
+    if (rst_fall_at >= 3 && env.tap.state == TAP_TLR) step(1'b0);
+    if (rst_fall_at >= 3) begin
+      // From just after a rising edge in Run-Test/Idle, TMS still low
+      @(posedge env.vif.tck);
+      tck_cycles++;
+      drop_core_reset();
+      repeat (rst_fall_at - 3) step(1'b0);
+      env.tap.state = TAP_RTI;
+    end
+    case (env.tap.state)
+      TAP_TLR: begin
+        step(1'b0);
+        step(1'b1);
+      end
+      default: step(1'b1);
+    endcase
+    if (rst_fall_at == 2) drop_core_reset();
+    step(1'b0);  // Capture-DR
+    if (rst_fall_at == 1) drop_core_reset();
+    rst_fall_at = -1;
+    step(1'b0);  // capture edge, Shift-DR
+    dout = new[n];
+    for (int unsigned i = 0; i < n; i++) begin
+      tick(how != EXIT_TRST && i == n - 1, din[i], out_bit);
+      if (env.vif.tdo_en !== 1'b1) error("TDO not enabled in Shift-DR of NETWORK");
+      dout[i] = out_bit;
+    end
+    case (how)
+      EXIT_UPDATE: begin
+        step(1'b1);  // Update-DR
+        step(1'b0);  // Run-Test/Idle, after the update at the falling edge
+        env.tap.state = TAP_RTI;
+      end
+      EXIT_TLR: begin
+        repeat (4) step(1'b1);
+        env.tap.note_reset();
+        step(1'b0);
+        env.tap.state = TAP_RTI;
+      end
+      default: begin
+        env.tap.trst_pulse();
+        tck_cycles += 2;
+      end
+    endcase
+    net_scans++;
+  endtask
+
+  // A scan whose last path-length bits load next and payload; extra random bits go first and must
+  // leave at TDO right after the path, which checks its length
+  task automatic net_scan(input amb_net_cfg_t next, input amb_net_access_t payload,
+                          input string what, output amb_net_bits_t dout,
+                          input int unsigned extra = 0);
+    amb_net_bits_t body;
+    amb_net_bits_t din;
+    string msg;
+    bit ok;
+    body = net.scan_bits(next, payload);
+    din  = new[extra + body.size()];
+    for (int unsigned i = 0; i < extra; i++) din[i] = $urandom_range(1, 0) != 0;
+    foreach (body[i]) din[extra+i] = body[i];
+    raw_scan(din, dout);
+    ok = net.check(din, dout, msg);
+    check(ok, $sformatf("%s, scan of %0d bits (path %0d, %s): %s", what, din.size(),
+                        body.size(), net.config_text(), msg));
+    net.update(din, dout);
+  endtask
+
+  // A scan of din as given (any length), checked and applied to the model
+  task automatic free_scan(input amb_net_bits_t din, input string what,
+                           output amb_net_bits_t dout, input exit_e how = EXIT_UPDATE);
+    string msg;
+    bit ok;
+    raw_scan(din, dout, how);
+    ok = net.check(din, dout, msg);
+    check(ok, $sformatf("%s, scan of %0d bits (path %0d): %s", what, din.size(), net.length(),
+                        msg));
+    net.update(din, dout);
+    if (how != EXIT_UPDATE) net.reset();
+  endtask
+
+  function amb_net_access_t idle_payload();
+    return net.payload(1'b0, $urandom_range(1, 0) != 0, 16'($urandom), $urandom,
+                       NET_KEY_W'($urandom));
+  endfunction
+
+  // Scans with start 0 until the configuration is reached; a capture of REG_ACCESS on the way
+  // must match the expectation set before
+  task automatic open_to(input amb_net_cfg_t target, input string what);
+    amb_net_bits_t dout;
+    for (int k = 0; k < 4 && !net.reached(target); k++)
+      net_scan(net.step_toward(target), idle_payload(), what, dout);
+    check(net.reached(target), $sformatf("%s: configuration not reached in four scans", what));
+  endtask
+
+  // REG_ACCESS EXPECTATIONS
+  function void expect_access_idle();
+    net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+  endfunction
+
+  // A result may or may not be held yet: ready and error unknown, rdata unknown
+  function void expect_access_pending();
+    net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+    net.access_capture[NET_OUT_READY] = 1'bx;
+    net.access_capture[NET_OUT_ERROR] = 1'bx;
+    net.access_capture[NET_OUT_RDATA_LSB+:32] = 'x;
+  endfunction
+
+  function amb_net_access_t seen_access(input amb_net_bits_t dout);
+    return net.access_seen(dout);
+  endfunction
+
+  // The access SIB open (other SIBs as they stand), then the capture of REG_ACCESS checked against
+  // the expectation already set
+  task automatic capture_access(input string what, output amb_net_access_t seen,
+                                input amb_net_access_t payload = '0);
+    amb_net_bits_t dout;
+    if (!net.access_on()) open_to(net.with_roots(net.sib[NET_SIB_COLLAR], net.sib[NET_SIB_STATUS],
+                                                 1'b1), what);
+    net_scan(net.current(), payload, what, dout);
+    seen = seen_access(dout);
+  endtask
+
+  // Poll with start 0 until ready; returns the capture that showed it
+  task automatic poll_result(input string what, output amb_net_access_t seen);
+    for (int k = 0; k < 200; k++) begin
+      expect_access_pending();
+      capture_access(what, seen);
+      if (seen[NET_OUT_READY] === 1'b1) return;
+    end
+    error($sformatf("%s: no result after 200 polls", what));
+  endtask
+
+  // Start an access through the network in one scan (the access SIB must be open), with the
+  // capture of that scan expected idle; next gives the configuration the scan loads
+  task automatic start_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                              input string what, input amb_net_cfg_t next);
+    amb_net_bits_t dout;
+    check(net.access_on(), $sformatf("%s: access SIB closed at the start", what));
+    expect_access_idle();
+    net_scan(next, net.payload(1'b1, write, addr, wdata), what, dout);
+    check(net.starts(net.last_payload) === 1'b1, $sformatf(
+          "%s: model does not see the start it was given", what));
+  endtask
+
+  // A whole access through the network: start, then poll; checks ready, error 0, lost 0, and
+  // returns rdata
+  task automatic net_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, input string what);
+    amb_net_access_t seen;
+    if (!net.access_on()) open_to(net.with_roots(net.sib[NET_SIB_COLLAR], net.sib[NET_SIB_STATUS],
+                                                 1'b1), what);
+    start_access(write, addr, wdata, what, net.current());
+    poll_result(what, seen);
+    check(seen[NET_OUT_ERROR] === 1'b0 && seen[NET_OUT_LOST] === 1'b0 &&
+          seen[NET_OUT_REJECTED] === 1'b0, $sformatf(
+          "%s: result capture 0x%015h, expected error 0, rejected 0, lost 0", what, seen));
+    rdata = seen[NET_OUT_RDATA_LSB+:32];
+    expect_access_idle();
+  endtask
+
+  // COLLAR RESULTS
+  function void set_result(input int unsigned c, input logic [NET_RESULT_W-1:0] value);
+    result_now[c] = value;
+    net.set_result(c, value);
+  endfunction
+
+  // Every collar's COLLAR_STATUS bits 3:0 over the APB against the expected results
+  task automatic check_collar_status(input string what);
+    logic [31:0] value;
+    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
+      reg_read(REG_COLLAR_STATUS + 16'(4 * c), value);
+      check(!last_err && value[3:0] == result_now[c], $sformatf(
+            "%s: COLLAR_STATUS %0d reads 0x%0h over the APB, expected 0x%0h", what, c, value[3:0],
+            result_now[c]));
+    end
+  endtask
+
+  // Every collar result on the path, read in one scan; checked bit by bit by the model
+  task automatic read_all_results(input string what, output amb_net_bits_t dout);
+    open_to(net.all_results(net.sib[NET_SIB_STATUS], net.sib[NET_SIB_ACCESS]), what);
+    net_scan(net.current(), idle_payload(), what, dout);
+    for (int unsigned c = 0; c < cfg.num_collars; c++)
+      check(net.result_on(c), $sformatf("%s: collar %0d result not on the path", what, c));
+  endtask
+
+  // FAULTS AND RUNS
+  function amb_fault_array main_array(input int unsigned c);
+    amb_fault_array array = sram_get(c, 1'b0);
+    if (array == null) error($sformatf("no SRAM model registered for collar %0d", c));
+    return array;
+  endfunction
+
+  function void stuck_cell(input int unsigned c);
+    amb_fault_array array = main_array(c);
+    amb_fault_stuck fault;
+    bit value = $urandom_range(1, 0) != 0;
+    fault = new($urandom_range(array.words - 1), $urandom_range(int'(cfg.shape[c].data_bits) - 1),
+                value);
+    array.inject(fault);
+    info($sformatf("collar %0d: %s", c, fault.describe()));
+  endfunction
+
+  function void stuck_word(input int unsigned c, input int unsigned word);
+    amb_fault_array array = main_array(c);
+    amb_fault_stuck fault;
+    bit value = $urandom_range(1, 0) != 0;
+    fault = new(word, $urandom_range(int'(cfg.shape[c].data_bits) - 1), value);
+    array.inject(fault);
+  endfunction
+
+  function void bad_io(input int unsigned c, input int unsigned io);
+    amb_fault_array array = main_array(c);
+    amb_fault_io_stuck fault;
+    bit value = $urandom_range(1, 0) != 0;
+    fault = new(io, value);
+    array.inject(fault);
+    info($sformatf("collar %0d: %s", c, fault.describe()));
+  endfunction
+
+  function void bad_row(input int unsigned c, input int unsigned row);
+    amb_fault_array array = main_array(c);
+    amb_fault_row_stuck fault;
+    fault = new(row, array.mux, array.io_w);
+    array.inject(fault);
+    info($sformatf("collar %0d: %s", c, fault.describe()));
+  endfunction
+
+  // Whether March C- in the given mode fails on collar c's arrays as they stand
+  function bit predict_fail(input int unsigned c, input amb_mode_e mode);
+    amb_fault_array spare = sram_get(c, 1'b1);
+    amb_march_interp model;
+    model = new(cfg.shape[c], c, main_array(c).clone(), spare != null ? spare.clone() : null);
+    model.run(amb_march_prog::march_cm(), mode);
+    return model.records.size() != 0;
+  endfunction
+
+  // March C- on the groups of the mask; collars of other groups show done 0 and fail 0 after
+  // it, and bits 3:2 change only on collars of a raw run, by repair (the caller's list)
+  task automatic run_groups(input logic [MAX_GROUPS-1:0] groups, input amb_mode_e mode,
+                            input logic [1:0] repair_bits[int unsigned], input string what);
+    bit fail[];
+    bit pass;
+    fail = new[int'(cfg.num_collars)];
+    for (int unsigned c = 0; c < cfg.num_collars; c++)
+      fail[c] = groups[cfg.shape[c].group] && predict_fail(c, mode);
+    set_groups(groups, PROG_MARCH_CM, mode);
+    run_and_wait(4000000, pass);
+    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
+      logic [NET_RESULT_W-1:0] value = result_now[c];
+      value[1:0] = groups[cfg.shape[c].group] ? {fail[c], 1'b1} : 2'b00;
+      if (repair_bits.exists(c)) value[3:2] = repair_bits[c];
+      set_result(c, value);
+    end
+    info($sformatf("%s: run over, %s", what, results_text()));
+  endtask
+
+  function string results_text();
+    string text = "results";
+    foreach (result_now[c]) text = {text, $sformatf(" %0h", result_now[c])};
+    return text;
+  endfunction
+
+  // APB WATCH
+  // Registers that an access started by mistake would change or that show commands and the FIFO
+  task automatic watch_take();
+    watch_regs = '{REG_STATUS, REG_INT_STATUS, REG_INT_ENABLE, REG_ERR_STATUS, REG_TOGGLE_BUDGET,
+                   REG_HAMMER_COUNT, REG_PAUSE_CYCLES, REG_WALK_BASE, REG_GROUP_CFG,
+                   REG_COLLAR_GROUP, REG_ONLINE_CTRL, REG_FIFO_OVERFLOW, REG_FIFO_STATUS};
+    watch_values.delete();
+    foreach (watch_regs[k]) begin
+      logic [31:0] value;
+      reg_read(watch_regs[k], value);
+      watch_values.push_back(value);
+    end
+  endtask
+
+  task automatic watch_expect(input string what);
+    foreach (watch_regs[k]) begin
+      logic [31:0] value;
+      reg_read(watch_regs[k], value);
+      check(value == watch_values[k], $sformatf(
+            "%s: register 0x%04h reads 0x%08h over the APB, expected 0x%08h", what, watch_regs[k],
+            value, watch_values[k]));
+    end
+  endtask
+
+  function void set_watch(input logic [15:0] addr, input logic [31:0] value);
+    foreach (watch_regs[k]) if (watch_regs[k] == addr) watch_values[k] = value;
+  endfunction
+
+  function amb_net_bits_t concat(input amb_net_bits_t a, input amb_net_bits_t b);
+    amb_net_bits_t both = new[a.size() + b.size()];
+    foreach (a[i]) both[i] = a[i];
+    foreach (b[i]) both[a.size()+i] = b[i];
+    return both;
+  endfunction
+
+  // The first n bits of din, or din with n - size random bits after it
+  function amb_net_bits_t resize(input amb_net_bits_t din, input int unsigned n);
+    amb_net_bits_t out = new[n];
+    foreach (out[i]) out[i] = i < din.size() ? din[i] : ($urandom_range(1, 0) != 0);
+    return out;
+  endfunction
+endclass
+
+// RANDOM CONFIGURATIONS
+// Random SIB values on the path of every scan, so that bank and collar SIBs are opened and
+// closed under open parents and keep their values under closed ones. Results differ per collar
+// after a short run, so a wrong order or a wrong collar shows. A parent that reopens over inner
+// SIBs that are open must show them as they were left.
+class amb_test_net_random_config extends amb_network_test;
+  virtual task run();
+    amb_net_bits_t dout;
+    logic [MAX_GROUPS-1:0] groups;
+    logic [1:0] none[int unsigned];
+    int unsigned scans_to_do;
+    int unsigned bank_reopen = 0;
+    int unsigned root_reopen = 0;
+    int unsigned banks = net_banks(int'(cfg.num_collars));
+    bit bank_seen[];
+    bit root_seen;
+
+    bind_model();
+    case (build)
+      0: begin
+        groups = 8'h88;  // collars 6, 7 in bank 0 and 14, 15 in bank 1
+        stuck_cell(7);
+        stuck_cell(14);
+        scans_to_do = 70;
+      end
+      4: begin
+        groups = 8'h80;  // collars 7, 15, ... 63, one per bank
+        stuck_cell(23);
+        stuck_cell(47);
+        scans_to_do = 24;
+      end
+      default: begin
+        groups = 8'h01;
+        stuck_cell(0);
+        scans_to_do = 40;
+      end
+    endcase
+    run_groups(groups, MODE_REPAIRED, none, "results");
+    check_collar_status("after the run");
+    wait_clk(50);
+
+    // First scan after power-up: every SIB closed
+    net_scan(net.current(), '0, "first scan", dout, 2);
+
+    bank_seen = new[banks];
+    foreach (bank_seen[b]) bank_seen[b] = 1'b0;
+    root_seen = 1'b0;
+    for (int unsigned k = 0; k < scans_to_do; k++) begin
+      amb_net_cfg_t next;
+      string what = $sformatf("random scan %0d", k);
+      if ($urandom_range(3, 0) == 0) begin
+        // A random whole target, reached over up to three scans
+        next = '0;
+        for (int unsigned s = 0; s < NET_SIBS; s++)
+          if (net.sib_exists(s)) next[s] = $urandom_range(99, 0) < 55;
+        next[NET_SIB_STATUS] = $urandom_range(3, 0) == 0;
+        next[NET_SIB_ACCESS] = $urandom_range(3, 0) == 0;
+        next = net.step_toward(next);
+      end else begin
+        next = net.current();
+        for (int unsigned s = 0; s < NET_SIBS; s++)
+          if (net.sib_exists(s) && $urandom_range(2, 0) == 0) next[s] = ~next[s];
+      end
+      expect_access_idle();
+      net_scan(next, idle_payload(), what, dout, $urandom_range(2, 0));
+
+      // Segments that came back with inner SIBs open
+      if (net.sib[NET_SIB_COLLAR] === 1'b1 && !root_seen) begin
+        for (int unsigned b = 0; b < banks; b++)
+          if (net.sib[net.bank_sib(b)] === 1'b1) begin
+            root_reopen++;
+            break;
+          end
+      end
+      for (int unsigned b = 0; b < banks; b++) begin
+        bit now_on = net.sib[NET_SIB_COLLAR] === 1'b1 && net.sib[net.bank_sib(b)] === 1'b1;
+        if (now_on && !bank_seen[b])
+          for (int unsigned c = b * NET_BANK_SIZE; c < cfg.num_collars && c < (b + 1) * NET_BANK_SIZE; c++)
+            if (net.sib[net.collar_sib(c)] === 1'b1) begin
+              bank_reopen++;
+              break;
+            end
+        bank_seen[b] = now_on;
+      end
+      root_seen = net.sib[NET_SIB_COLLAR] === 1'b1;
+    end
+
+    // Every result in one scan, then everything closed from the top: the inner configuration
+    // must come back when the collar SIB reopens
+    begin
+      amb_net_cfg_t inner;
+      read_all_results("all results", dout);
+      inner = net.current();
+      net_scan(net.with_roots(1'b0, 1'b0, 1'b0), idle_payload(), "close from the top", dout, 1);
+      net_scan(net.current(), '0, "closed", dout, 3);
+      check(dout.size() == 6 && net.length() == 3, "closed network is not 3 bits");
+      net_scan(net.with_roots(1'b1, 1'b0, 1'b0), '0, "reopen the collar SIB", dout);
+      net_scan(net.current(), '0, "inner configuration back", dout, 1);
+      check(net.current() == inner, "model lost the inner configuration");
+      root_reopen++;
+    end
+
+    info($sformatf("%0d scans, %0d collar SIB and %0d bank SIB reopenings over open inner SIBs",
+                   net_scans, root_reopen, bank_reopen));
+    check(root_reopen >= 2, $sformatf("collar SIB reopened over open banks only %0d times",
+                                      root_reopen));
+    if (cfg.num_collars > 1)
+      check(bank_reopen >= 2, $sformatf("bank SIBs reopened over open collars only %0d times",
+                                        bank_reopen));
+    check_collar_status("at the end");
+  endtask
+endclass
+
+// COLLAR RESULTS AFTER A KEY-ON TEST AND RUNS
+// Faults in several collars across the banks, a key-on test, then a raw run of a few groups
+// whose faults need a spare, leave none usable, or leave the collar clean. After each, every
+// collar result is read in one scan and compared with the model and COLLAR_STATUS.
+class amb_test_net_results extends amb_network_test;
+  virtual task run();
+    amb_net_bits_t dout;
+    int unsigned keyon_faults[$];
+    logic [MAX_GROUPS-1:0] raw_groups;
+    logic [1:0] repair_bits[int unsigned];
+    bit fail[];
+    bit pass;
+
+    bind_model();
+    case (build)
+      0: keyon_faults = '{3, 5, 8, 9};
+      4: keyon_faults = '{3, 12, 22, 30, 46, 63};
+      default: begin
+        error($sformatf("net_results has no fault plan for build %0d", build));
+        return;
+      end
+    endcase
+
+    // KEY-ON TEST
+    foreach (keyon_faults[k]) stuck_cell(keyon_faults[k]);
+    fail = new[int'(cfg.num_collars)];
+    for (int unsigned c = 0; c < cfg.num_collars; c++) fail[c] = predict_fail(c, MODE_REPAIRED);
+    foreach (keyon_faults[k])
+      check(fail[keyon_faults[k]], $sformatf(
+            "model predicts no fail for the stuck cell of collar %0d", keyon_faults[k]));
+    read_all_results("before the key-on test", dout);
+    command(CMD_KEYON);
+    check(!last_err, "KEYON rejected");
+    wait_done(4000000, pass);
+    check(!pass, "key-on test passed with faults injected");
+    for (int unsigned c = 0; c < cfg.num_collars; c++) set_result(c, {2'b00, fail[c], 1'b1});
+    wait_clk(50);
+    net_scan(net.current(), idle_payload(), "every result after the key-on test", dout);
+    check_collar_status("after the key-on test");
+
+    // RAW RUN
+    // A spare needed, no spare left, and clean collars, per the allocation rules
+    case (build)
+      0: begin
+        raw_groups = 8'hE0;  // collars 10 to 15
+        bad_io(10, 3);  // two spare IOs, no spare row: one column entry
+        repair_bits[10] = 2'b01;
+        for (int unsigned w = 0; w < 9; w++) stuck_word(13, w * 11);  // 9 words, 8 CAM entries
+        repair_bits[13] = 2'b10;
+        stuck_word(15, 17);
+        repair_bits[15] = 2'b01;
+        repair_bits[11] = 2'b00;
+        repair_bits[12] = 2'b00;
+        repair_bits[14] = 2'b00;
+      end
+      default: begin
+        raw_groups = 8'h20;  // collars 5, 13, ..., 61, each with spares and ESP
+        bad_row(5, 9);  // one spare row
+        repair_bits[5] = 2'b01;
+        bad_io(13, 2);  // one spare IO
+        repair_bits[13] = 2'b01;
+        bad_io(21, 1);  // one spare IO, no spare row
+        bad_io(21, 6);
+        repair_bits[21] = 2'b10;
+        for (int unsigned c = 29; c < 64; c += 8) repair_bits[c] = 2'b00;
+      end
+    endcase
+    run_groups(raw_groups, MODE_RAW, repair_bits, "raw run");
+    wait_clk(50);
+    net_scan(net.current(), idle_payload(), "every result after the raw run", dout);
+    check_collar_status("after the raw run");
+
+    // A repaired-mode run of one other group leaves the repair bits
+    begin
+      logic [1:0] none[int unsigned];
+      run_groups(8'h02, MODE_REPAIRED, none, "repaired run of group 1");
+      wait_clk(50);
+      net_scan(net.current(), idle_payload(), "every result after the repaired run", dout, 2);
+      check_collar_status("after the repaired run");
+    end
+    info($sformatf("collar results read in one scan of %0d bits", net.length()));
+  endtask
+endclass
+
+// ACCESS SIB CLOSED IN THE SCAN THAT STARTS AN ACCESS
+// The start is gated by the on-path flag of that scan, so the access is performed once, its
+// result waits while the SIB is closed, and neither the reopening scan nor the capture after it
+// starts it again. A scan that opens the access SIB with a start payload behind it starts
+// nothing either.
+class amb_test_net_close_on_start extends amb_network_test;
+  task automatic trial(input bit write, input bit status_open);
+    amb_net_bits_t dout;
+    amb_net_access_t seen;
+    logic [31:0] first = 32'h0000_0A00 + 32'($urandom_range(255, 1));
+    logic [31:0] second = first ^ 32'h0000_0055;
+    string what = $sformatf("%s closing the access SIB%s", write ? "write" : "read",
+                            status_open ? ", status segment open" : "");
+    amb_net_cfg_t closed;
+
+    reg_write_ok(REG_WALK_BASE, write ? second : first);
+    set_watch(REG_WALK_BASE, write ? second : first);
+    open_to(net.with_roots(net.sib[NET_SIB_COLLAR], status_open, 1'b1), what);
+
+    // Start and close in one scan
+    closed = net.with_roots(net.sib[NET_SIB_COLLAR], status_open, 1'b0);
+    start_access(write, REG_WALK_BASE, first, {what, ", starting scan"}, closed);
+    check(!net.access_on(), "model left the access SIB open");
+    wait_clk(ANSWERED);
+    if (write) begin
+      reg_expect(REG_WALK_BASE, first, '1, VIA_APB, {what, ": the write performed"});
+      reg_write_ok(REG_WALK_BASE, second);  // a second performance would write first again
+    end else begin
+      reg_write_ok(REG_WALK_BASE, second);  // a second read would return second
+    end
+    set_watch(REG_WALK_BASE, second);
+
+    // Scans with the access SIB closed, then the reopening scan, which starts nothing
+    for (int k = 0; k < 3; k++) net_scan(net.current(), '0, {what, ", closed"}, dout, 1);
+    net_scan(net.with_roots(net.sib[NET_SIB_COLLAR], status_open, 1'b1), '0,
+             {what, ", reopening scan"}, dout);
+    wait_clk(ANSWERED);
+    watch_expect({what, ", after the reopening scan"});
+
+    // The result, once, with lost 0
+    net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, write ? 32'h0 : first);
+    net_scan(net.current(), '0, {what, ", capture after reopening"}, dout);
+    seen = seen_access(dout);
+    check(seen[NET_OUT_READY] === 1'b1 && seen[NET_OUT_LOST] === 1'b0, $sformatf(
+          "%s: capture after reopening 0x%015h, expected ready 1, lost 0", what, seen));
+    wait_clk(ANSWERED);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", capture after the result"}, dout, 2);
+    watch_expect({what, ", at the end"});
+  endtask
+
+  // The access SIB closed, REG_ACCESS holding a start with the key from an earlier scan, and a
+  // scan that opens the SIB while shifting a whole start payload as if the segment were open
+  task automatic opening_scan_with_payload();
+    amb_net_bits_t dout;
+    amb_net_bits_t din;
+    amb_net_bits_t sibs;
+    amb_net_access_t payload;
+    logic [31:0] value = 32'h0000_0C3C;
+    string what = "opening scan with a start payload";
+    logic [31:0] rdata;
+
+    open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
+    net_access(1'b1, REG_HAMMER_COUNT, value, rdata, {what, ", setup write"});
+    set_watch(REG_HAMMER_COUNT, value);
+
+    // Closed with start 0 in REG_ACCESS
+    net_scan(net.with_roots(1'b0, 1'b0, 1'b0), net.payload(1'b0, 1'b1, REG_HAMMER_COUNT, 32'h77),
+             {what, ", close"}, dout);
+    reg_write_ok(REG_HAMMER_COUNT, 32'h0000_0123);
+    set_watch(REG_HAMMER_COUNT, 32'h0000_0123);
+
+    // Path of 3: the first 58 bits carry a start with the key for a write, then the SIB bits
+    payload = net.payload(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h0000_0BAD);
+    din = new[NET_ACCESS_W];
+    foreach (din[i]) din[i] = payload[i];
+    sibs = net.scan_bits(net.with_roots(1'b0, 1'b0, 1'b1), '0);
+    din = concat(din, sibs);
+    free_scan(din, {what, ", opening"}, dout);
+    check(net.access_on(), "model did not open the access SIB");
+    wait_clk(ANSWERED);
+    watch_expect({what, ", after the opening scan"});
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", first capture"}, dout);
+    watch_expect({what, ", at the end"});
+  endtask
+
+  virtual task run();
+    amb_net_bits_t dout;
+    bind_model();
+    watch_take();
+    trial(1'b0, 1'b0);
+    trial(1'b1, 1'b0);
+    trial(1'b1, 1'b1);
+    trial(1'b0, 1'b1);
+    opening_scan_with_payload();
+
+    // A start with the key in the scan that closes the SIB while an access is outstanding is
+    // rejected once, and the rejection waits for the reopening
+    begin
+      amb_net_access_t seen;
+      string what = "rejected start closing the SIB";
+      open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
+      start_access(1'b0, REG_ID, '0, {what, ", first start"}, net.current());
+      net.access_capture[NET_OUT_READY] = 1'bx;  // the result may be held by the next capture
+      net.access_capture[NET_OUT_RDATA_LSB+:32] = 'x;
+      net.access_capture[NET_OUT_ERROR] = 1'b0;
+      net_scan(net.with_roots(1'b0, 1'b0, 1'b0),
+               net.payload(1'b1, 1'b1, REG_WALK_BASE, 32'h0000_0ABC), {what, ", second start"}, dout);
+      seen = net.access_seen(dout);
+      wait_clk(ANSWERED);
+      net_scan(net.with_roots(1'b0, 1'b0, 1'b1), '0, {what, ", reopening"}, dout);
+      if (seen[NET_OUT_READY] === 1'b1) begin
+        // The second scan's capture took the result, so its start was accepted and performed
+        info({what, ": the result was held at the second scan, whose start is then accepted"});
+        reg_expect(REG_WALK_BASE, 32'h0000_0ABC, '1, VIA_APB, {what, ", second start performed"});
+        set_watch(REG_WALK_BASE, 32'h0000_0ABC);
+        net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'h0);
+      end else begin
+        watch_expect({what, ", second start not performed"});
+        net.access_expect(1'b1, 1'b1, 1'b1, 1'b0, ID_VALUE);
+      end
+      net_scan(net.current(), '0, {what, ", capture"}, dout);
+      expect_access_idle();
+      net_scan(net.current(), '0, {what, ", after"}, dout);
+    end
+    watch_expect("at the end");
+  endtask
+endclass
+
+// WRONG-LENGTH SCANS
+// One and two bits short and long with the access SIB open and a start with the key, and a
+// Test-Logic-Reset through TMS from the middle of Shift-DR. None may start an access. The FIFO
+// holds records, so a POP shows, and the APB side is checked after each scan.
+class amb_test_net_wrong_length extends amb_network_test;
+  // The bits a host meant for a whole scan of the present path
+  function amb_net_bits_t intended(input bit write, input logic [15:0] addr,
+                                   input logic [31:0] wdata);
+    return net.scan_bits(net.current(), net.payload(1'b1, write, addr, wdata));
+  endfunction
+
+  // One wrong-length scan; recovery either by scans that the model knows to be right or by a TAP
+  // reset, then the capture that reports it
+  task automatic trial(input int delta, input bit write, input logic [15:0] addr,
+                       input bit by_reset);
+    amb_net_bits_t din;
+    amb_net_bits_t dout;
+    amb_net_access_t seen;
+    logic rejected;
+    string what = $sformatf("scan %0d bit%s %s, %s of 0x%04h, recovery by %s",
+                            delta < 0 ? -delta : delta, (delta == 1 || delta == -1) ? "" : "s",
+                            delta < 0 ? "short" : "long", write ? "write" : "read", addr,
+                            by_reset ? "TAP reset" : "scans");
+    open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
+    expect_access_idle();
+    din = resize(intended(write, addr, 32'h0000_5A5A), net.length() + delta);
+    free_scan(din, what, dout);
+    check(net.starts(net.last_payload) === 1'b0, $sformatf(
+          "%s: the model says REG_ACCESS holds start 1 with the key (payload 0x%015h)", what,
+          net.last_payload));
+    rejected = net.key_error(net.last_payload);
+    info($sformatf("%s: REG_ACCESS payload 0x%015h, start %b, reported rejected %b, then %s", what,
+                   net.last_payload, net.last_payload[NET_IN_START], rejected, net.config_text()));
+    wait_clk(ANSWERED);
+    watch_expect({what, ", APB side"});
+    check_fifo({what, ", FIFO"});
+
+    if (by_reset || !net.known()) begin
+      env.tap.tms_reset();
+      net.reset();
+      // A TAP reset clears the rejected flag and its error bit
+      rejected = 1'b0;
+    end
+    check(rejected !== 1'bx, {what, ": model cannot tell whether the start was rejected"});
+    net.access_expect(1'b0, rejected, rejected, 1'b0);
+    capture_access({what, ", capture after recovery"}, seen);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout);
+  endtask
+
+  // Test-Logic-Reset through TMS after m bits of Shift-DR with the access SIB open
+  task automatic tlr_trial(input int unsigned m);
+    amb_net_bits_t din;
+    amb_net_bits_t dout;
+    amb_net_access_t seen;
+    string what = $sformatf("Test-Logic-Reset after %0d bits of Shift-DR", m);
+    open_to(net.with_roots(1'b1, 1'b0, 1'b1), what);
+    expect_access_idle();
+    din = resize(intended(1'b1, REG_WALK_BASE, 32'h0000_5A5A), m);
+    free_scan(din, what, dout, EXIT_TLR);
+    check(net.starts(net.last_payload) !== 1'b1, $sformatf(
+          "%s: the update it passes holds start 1 with the key (payload 0x%015h), trial not as planned",
+          what, net.last_payload));
+    check(net.length() == 3, {what, ": model not reset"});
+    wait_clk(ANSWERED);
+    watch_expect({what, ", APB side"});
+    check_fifo({what, ", FIFO"});
+    net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+    net_scan(net.current(), '0, {what, ", first scan after it"}, dout, 2);
+    capture_access({what, ", capture after it"}, seen);
+  endtask
+
+  virtual task run();
+    bind_model();
+    load_fifo();
+    wait_clk(200);
+    watch_take();
+    reg_write_ok(REG_WALK_BASE, 32'h0000_0013);
+    set_watch(REG_WALK_BASE, 32'h0000_0013);
+
+    // Write of WALK_BASE: a performed access would change it; read of SHAPE0 of collar 3, which
+    // one bit short becomes a FIFO_POP address
+    trial(-1, 1'b1, REG_WALK_BASE, 1'b0);
+    trial(-2, 1'b1, REG_WALK_BASE, 1'b0);
+    trial(1, 1'b1, REG_WALK_BASE, 1'b0);
+    trial(2, 1'b1, REG_WALK_BASE, 1'b0);
+    trial(-1, 1'b0, REG_SHAPE0 + 16'h18, 1'b0);
+    trial(1, 1'b0, REG_SHAPE0 + 16'h18, 1'b0);
+    trial(-1, 1'b1, REG_WALK_BASE, 1'b1);
+    trial(2, 1'b1, REG_WALK_BASE, 1'b1);
+    tlr_trial(20);
+    tlr_trial(44);
+    tlr_trial(60);
+
+    // A whole access still works, and the FIFO is as loaded
+    begin
+      logic [31:0] rdata;
+      net_access(1'b1, REG_WALK_BASE, 32'h0000_0021, rdata, "write after the wrong scans");
+      set_watch(REG_WALK_BASE, 32'h0000_0021);
+      net_access(1'b0, REG_WALK_BASE, '0, rdata, "read after the wrong scans");
+      check(rdata == 32'h21, $sformatf("read of WALK_BASE after the wrong scans returned 0x%08h",
+                                       rdata));
+    end
+    watch_expect("at the end");
+    check_fifo("at the end");
+  endtask
+endclass
+
+// TAP RESETS IN SHIFT-DR WITH SEGMENTS OPEN
+// Each kind of TAP reset in the middle of a long scan, with a result held and REG_ACCESS on or
+// off the path of that scan. The first scan after it is 3 bits with every SIB closed, and the
+// capture of REG_ACCESS then follows the register access protocol.
+class amb_test_net_tap_reset extends amb_network_test;
+  task automatic trial(input bit by_trst, input bit access_on_path, input bit write);
+    amb_net_bits_t din;
+    amb_net_bits_t dout;
+    amb_net_access_t seen;
+    amb_net_cfg_t target;
+    logic [31:0] value = 32'h0000_0600 + 32'($urandom_range(255));
+    logic [31:0] rdata;
+    string what = $sformatf("%s in Shift-DR, result held, REG_ACCESS %s the path, %s",
+                            by_trst ? "trst_n" : "Test-Logic-Reset", access_on_path ? "on" : "off",
+                            write ? "write" : "read");
+
+    // Segments open, then an access whose result is held at the TAP
+    target = net.all_results(1'b1, 1'b1);
+    for (int unsigned c = 0; c < cfg.num_collars; c++)
+      if ($urandom_range(2, 0) == 0) target[net.collar_sib(c)] = 1'b0;
+    open_to(target, what);
+    reg_write_ok(REG_WALK_BASE, value ^ 32'h1);
+    start_access(write, REG_WALK_BASE, value, {what, ", start"}, access_on_path ?
+                 net.current() : net.with_roots(1'b1, 1'b1, 1'b0));
+    wait_clk(ANSWERED);
+    reg_expect(REG_WALK_BASE, write ? value : value ^ 32'h1, '1, VIA_APB, {what, ", performed"});
+
+    // The long scan, reset after about half of it
+    net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, write ? 32'h0 : value ^ 32'h1);
+    din = net.scan_bits(net.all_results(1'b1, 1'b1), net.payload(1'b1, 1'b1, REG_WALK_BASE, 32'h0));
+    din = resize(din, din.size() / 2);
+    free_scan(din, what, dout, by_trst ? EXIT_TRST : EXIT_TLR);
+    check(by_trst || !access_on_path || net.starts(net.last_payload) !== 1'b1, $sformatf(
+          "%s: the update it passes holds start 1 with the key, trial not as planned", what));
+    check(net.length() == 3, "model not reset");
+
+    // First scan after it: every SIB closed, 3 bits
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", first scan after the reset"}, dout, 3);
+
+    // Captured in the reset scan: lost without a report; otherwise dropped and reported lost
+    if (access_on_path) net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+    else net.access_expect(1'b0, 1'b0, 1'b0, 1'b1);
+    capture_access({what, ", first capture of REG_ACCESS"}, seen);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout);
+    reg_expect(REG_WALK_BASE, write ? value : value ^ 32'h1, '1, VIA_APB, {what, ", once"});
+
+    // A fresh access works
+    net_access(1'b0, REG_WALK_BASE, '0, rdata, {what, ", fresh read"});
+    check(rdata == (write ? value : value ^ 32'h1), $sformatf(
+          "%s: fresh read returned 0x%08h", what, rdata));
+  endtask
+
+  // An access outstanding at the core when the reset comes, REG_ACCESS off the reset scan's path:
+  // the protocol gives performed once or never, and the next capture shows lost 1
+  task automatic outstanding_trial(input bit by_trst);
+    amb_net_bits_t din;
+    amb_net_bits_t dout;
+    amb_net_access_t seen;
+    logic [31:0] now;
+    string what = $sformatf("%s in Shift-DR of the scan after a start", by_trst ? "trst_n" :
+                            "Test-Logic-Reset");
+    open_to(net.with_roots(1'b1, 1'b0, 1'b1), what);
+    reg_write_ok(REG_WALK_BASE, 32'h0000_0011);
+    start_access(1'b1, REG_WALK_BASE, 32'h0000_0022, {what, ", start"}, net.with_roots(1'b1, 1'b0,
+                                                                                       1'b0));
+    din = net.scan_bits(net.current(), '0);
+    din = resize(din, 2);
+    free_scan(din, what, dout, by_trst ? EXIT_TRST : EXIT_TLR);
+    wait_clk(ANSWERED);
+    // The reset comes more than two clk cycles after the second rising edge after the start
+    reg_read(REG_WALK_BASE, now);
+    check(now == 32'h22, $sformatf("%s: WALK_BASE 0x%08h, the write not performed", what, now));
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", first scan after the reset"}, dout, 1);
+    net.access_expect(1'b0, 1'b0, 1'b0, 1'b1);
+    capture_access({what, ", first capture"}, seen);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout);
+    reg_expect(REG_WALK_BASE, now, '1, VIA_APB, {what, ", no second performance"});
+  endtask
+
+  virtual task run();
+    bind_model();
+    trial(1'b1, 1'b1, 1'b0);
+    trial(1'b0, 1'b1, 1'b1);
+    trial(1'b1, 1'b0, 1'b1);
+    trial(1'b0, 1'b0, 1'b0);
+    outstanding_trial(1'b1);
+    outstanding_trial(1'b0);
+  endtask
+endclass
+
+// CORE RESET WITH THE COLLAR SEGMENT OPEN
+// Results nonzero from a run, then rst_n falls a few TCK edges before a capture: inside the window
+// each collar shows its old value or 0, from the fifth rising edge on 0. The network keeps its
+// configuration, STATUS bit 31 shows the reset, and a start in the first scan that reaches
+// REG_ACCESS after the reset is performed.
+class amb_test_net_core_reset extends amb_network_test;
+  task automatic trial(input int unsigned edges, input logic [MAX_GROUPS-1:0] groups,
+                       input int unsigned fault_collar);
+    amb_net_bits_t dout;
+    amb_net_access_t seen;
+    logic [1:0] none[int unsigned];
+    logic [NET_STATUS_W-1:0] status;
+    logic [31:0] rdata;
+    amb_net_cfg_t open_all;
+    string what = $sformatf("rst_n %0d rising TCK edges before the capture", edges);
+
+    stuck_cell(fault_collar);
+    run_groups(groups, MODE_REPAIRED, none, what);
+    main_array(fault_collar).clear_faults();
+    wait_clk(50);
+    open_all = net.all_results(1'b1, 1'b1);
+    open_to(open_all, what);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", before the reset"}, dout);
+    check(net.result_seen(dout, fault_collar) == result_now[fault_collar] &&
+          result_now[fault_collar] != 0, $sformatf("%s: collar %0d result 0x%0h before the reset",
+                                                   what, fault_collar, result_now[fault_collar]));
+
+    // The capture edge is the edges-th rising edge after rst_n falls
+    if (edges < 5) net.results_reset_window();
+    else net.results_zero();
+    net.status_unknown();
+    rst_fall_at = edges;
+    net_scan(net.current(), '0, {what, ", capture"}, dout);
+    status = net.status_seen(dout);
+    if (edges >= 5)
+      check(status[31] === 1'b0, $sformatf("%s: STATUS bit 31 is %b, core in reset", what,
+                                           status[31]));
+    for (int unsigned c = 0; c < cfg.num_collars; c++) result_now[c] = '0;
+
+    // Still in reset: every result 0, STATUS bit 31 low
+    net.results_zero();
+    net_scan(net.current(), '0, {what, ", in reset"}, dout, 1);
+    status = net.status_seen(dout);
+    check(status[31] === 1'b0, $sformatf("%s: STATUS bit 31 is %b in reset", what, status[31]));
+    env.release_core();
+    wait_clk(40);
+
+    // The first scan reaching REG_ACCESS after the reset starts a read
+    net.status_unknown();
+    start_access(1'b0, REG_ID, '0, {what, ", start after the reset"}, net.current());
+    poll_result({what, ", result after the reset"}, seen);
+    check(seen[NET_OUT_ERROR] === 1'b0 && seen[NET_OUT_LOST] === 1'b0 &&
+          seen[NET_OUT_RDATA_LSB+:32] === ID_VALUE, $sformatf(
+          "%s: read of ID after the reset captured 0x%015h", what, seen));
+    expect_access_idle();
+    status = 'x;
+    net_scan(net.current(), '0, {what, ", after the read"}, dout);
+    status = net.status_seen(dout);
+    check(status[31] === 1'b1, $sformatf("%s: STATUS bit 31 is %b after the reset", what,
+                                         status[31]));
+    check_collar_status({what, ", APB after the reset"});
+    net_access(1'b1, REG_WALK_BASE, 32'h0000_0042, rdata, {what, ", write"});
+    reg_expect(REG_WALK_BASE, 32'h42, '1, VIA_APB, {what, ", write performed"});
+  endtask
+
+  virtual task run();
+    bind_model();
+    measure_clk();
+    trial(1, 8'h80, 14);
+    trial(2, 8'hC0, 13);
+    trial(4, 8'h80, 15);
+    trial(5, 8'h80, 14);
+    trial(7, 8'h40, 12);
+  endtask
+endclass
+
+// INSTRUCTION CHANGES WITH SEGMENTS OPEN
+// IDCODE, BYPASS and the freed codes 1000 and 1001, which act as BYPASS, each with DR scans while
+// the network is open. The network keeps its configuration, its REG_ACCESS bits start nothing
+// under another instruction, and a result waits across the changes.
+class amb_test_net_ir_change extends amb_network_test;
+  task automatic bypass_scan(input logic [IR_W-1:0] code, input string what);
+    logic [63:0] din;
+    logic [63:0] dout;
+    env.tap.select_ir(code);
+    din = {$urandom, $urandom};
+    env.tap.dr_scan(40, din, dout);
+    check(dout[0] == 1'b0 && dout[39:1] == din[38:0], $sformatf(
+          "%s: IR %b DR scan shows 0x%010h for 0x%010h in, expected BYPASS", what, code,
+          dout[39:0], din[39:0]));
+  endtask
+
+  virtual task run();
+    amb_net_bits_t dout;
+    amb_net_cfg_t target;
+    logic [63:0] idcode;
+    logic [31:0] rdata;
+    string what;
+    logic [IR_W-1:0] codes[5] = '{IR_IDCODE, IR_BYPASS, 4'b1000, 4'b1001, 4'b0000};
+
+    bind_model();
+    watch_take();
+    target = net.all_results(1'b1, 1'b1);
+    target[net.bank_sib(0)] = 1'b0;
+    target[net.collar_sib(3)] = 1'b0;
+    target[net.collar_sib(9)] = 1'b0;
+    open_to(target, "open");
+    net_scan(net.with_roots(1'b1, 1'b1, 1'b1), '0, "open, check", dout, 1);
+
+    foreach (codes[k]) begin
+      what = $sformatf("IR %b", codes[k]);
+
+      // A write, then a read whose start stays in REG_ACCESS across the change
+      net_access(1'b1, REG_WALK_BASE, 32'h0000_0100 + 32'(k), rdata, {what, ", write"});
+      reg_write_ok(REG_WALK_BASE, 32'h0000_0200 + 32'(k));
+      set_watch(REG_WALK_BASE, 32'h0000_0200 + 32'(k));
+
+      start_access(1'b0, REG_WALK_BASE, '0, {what, ", read"}, net.current());
+      if (codes[k] == IR_IDCODE) begin
+        env.tap.select_ir(IR_IDCODE);
+        env.tap.dr_scan(32, '0, idcode);
+        check(idcode[31:0] == cfg.idcode, $sformatf("IDCODE 0x%08h", idcode[31:0]));
+        bypass_scan(IR_BYPASS, what);
+        env.tap.select_ir(IR_IDCODE);
+        env.tap.dr_scan(32, '0, idcode);
+        check(idcode[31:0] == cfg.idcode, $sformatf("IDCODE 0x%08h", idcode[31:0]));
+      end else begin
+        bypass_scan(codes[k], what);
+        bypass_scan(codes[k], what);
+        env.tap.ir_scan(codes[k]);  // Update-IR again with the same code
+        bypass_scan(codes[k], what);
+      end
+      wait_clk(ANSWERED);
+      watch_expect({what, ", nothing started"});
+
+      // Back under NETWORK: the configuration as left and the read's result
+      net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'h0000_0200 + 32'(k));
+      net_scan(net.current(), '0, {what, ", back to NETWORK"}, dout, 2);
+      expect_access_idle();
+      net_scan(net.current(), '0, {what, ", second capture"}, dout);
+
+      // Change a SIB inside the collar segment before the next instruction
+      target = net.current();
+      target[net.collar_sib(k)] = ~target[net.collar_sib(k)];
+      open_to(target, {what, ", inner SIB changed"});
+    end
+    watch_expect("at the end");
+  endtask
+endclass
+
+// SCAN TIME
+// TCK cycles to read every collar's result by network scans (opening scans and the read) against
+// one REG_ACCESS read of COLLAR_STATUS per collar, each scan from and to Run-Test/Idle.
+class amb_test_net_scan_time extends amb_network_test;
+  virtual task run();
+    amb_net_bits_t dout;
+    longint unsigned start;
+    longint unsigned open_cycles;
+    longint unsigned read_cycles;
+    longint unsigned access_cycles;
+    int unsigned open_scans;
+    int unsigned access_scans;
+    int unsigned read_len;
+    logic [31:0] value;
+    logic [1:0] none[int unsigned];
+
+    bind_model();
+    stuck_cell(int'(cfg.num_collars) - 1);
+    run_groups(8'h80, MODE_REPAIRED, none, "results");
+    wait_clk(50);
+
+    // Network: from the closed path to every result, then one reading scan
+    start = tck_cycles;
+    open_scans = net_scans;
+    open_to(net.all_results(1'b0, 1'b0), "opening scans");
+    open_cycles = tck_cycles - start;
+    open_scans = net_scans - open_scans;
+    start = tck_cycles;
+    read_len = net.length();
+    net_scan(net.current(), '0, "reading scan", dout);
+    read_cycles = tck_cycles - start;
+    for (int unsigned c = 0; c < cfg.num_collars; c++)
+      check(net.result_seen(dout, c) == result_now[c], $sformatf(
+            "collar %0d result 0x%0h in the reading scan, expected 0x%0h", c,
+            net.result_seen(dout, c), result_now[c]));
+
+    // REG_ACCESS: open the access SIB alone, then one read per collar, each started by the scan
+    // whose capture returns the previous result
+    env.tap.tms_reset();
+    net.reset();
+    start = tck_cycles;
+    access_scans = net_scans;
+    open_to(net.with_roots(1'b0, 1'b0, 1'b1), "open the access SIB");
+    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
+      net_access(1'b0, REG_COLLAR_STATUS + 16'(4 * c), '0, value,
+                 $sformatf("REG_ACCESS read of COLLAR_STATUS %0d", c));
+      check(value[3:0] == result_now[c], $sformatf(
+            "COLLAR_STATUS %0d read through REG_ACCESS 0x%0h, expected 0x%0h", c, value[3:0],
+            result_now[c]));
+    end
+    access_cycles = tck_cycles - start;
+    access_scans = net_scans - access_scans;
+
+    $display("SCAN TIME build %0d, %0d collars: network %0d TCK cycles (%0d opening scans, %0d cycles, and one reading scan of %0d bits, %0d cycles), REG_ACCESS %0d TCK cycles (%0d scans of 3 and 61 bits)",
+             build, cfg.num_collars, open_cycles + read_cycles, open_scans, open_cycles, read_len,
+             read_cycles, access_cycles, access_scans);
+    check(read_len == 3 + net_banks(int'(cfg.num_collars)) + 5 * int'(cfg.num_collars), $sformatf(
+          "reading scan of %0d bits", read_len));
+    check(read_cycles == read_len + 5, $sformatf("reading scan took %0d TCK cycles", read_cycles));
+    check(open_cycles + read_cycles < access_cycles, "network read not faster than REG_ACCESS");
+  endtask
+endclass
+
+function automatic amb_test_base amb_network_test_create(string name);
+  case (name)
+    "net_random_config": begin
+      amb_test_net_random_config test = new();
+      return test;
+    end
+    "net_results": begin
+      amb_test_net_results test = new();
+      return test;
+    end
+    "net_close_on_start": begin
+      amb_test_net_close_on_start test = new();
+      return test;
+    end
+    "net_wrong_length": begin
+      amb_test_net_wrong_length test = new();
+      return test;
+    end
+    "net_tap_reset": begin
+      amb_test_net_tap_reset test = new();
+      return test;
+    end
+    "net_core_reset": begin
+      amb_test_net_core_reset test = new();
+      return test;
+    end
+    "net_ir_change": begin
+      amb_test_net_ir_change test = new();
+      return test;
+    end
+    "net_scan_time": begin
+      amb_test_net_scan_time test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

@@ -55,7 +55,7 @@ class amb_network_test extends amb_test_reset_domains;
     int unsigned n = din.size();
     bit out_bit;
     env.tap.select_ir(IR_NETWORK);
-    if (rst_fall_at >= 3 && env.tap.state == TAP_TLR) step(1'b0);
+    if (rst_fall_at >= 3 && env.tap.state != TAP_RTI) step(1'b0);
     if (rst_fall_at >= 3) begin
       // From just after a rising edge in Run-Test/Idle, TMS still low
       @(posedge env.vif.tck);
@@ -75,8 +75,17 @@ class amb_network_test extends amb_test_reset_domains;
     step(1'b0);  // Capture-DR
     if (rst_fall_at == 1) drop_core_reset();
     rst_fall_at = -1;
-    step(1'b0);  // capture edge, Shift-DR
     dout = new[n];
+    if (n == 0) begin
+      // Capture-DR, Exit1-DR, Update-DR with no shift
+      step(1'b1);
+      step(1'b1);
+      step(1'b0);
+      env.tap.state = TAP_RTI;
+      net_scans++;
+      return;
+    end
+    step(1'b0);  // capture edge, Shift-DR
     for (int unsigned i = 0; i < n; i++) begin
       tick(how != EXIT_TRST && i == n - 1, din[i], out_bit);
       if (env.vif.tdo_en !== 1'b1) error("TDO not enabled in Shift-DR of NETWORK");
@@ -737,15 +746,15 @@ class amb_test_net_wrong_length extends amb_network_test;
     net_scan(net.current(), '0, {what, ", second capture"}, dout);
   endtask
 
-  // Test-Logic-Reset through TMS after m bits of Shift-DR with the access SIB open
-  task automatic tlr_trial(input int unsigned m);
+  // Test-Logic-Reset through TMS from Shift-DR, cut bits short of the path, the access SIB open
+  task automatic tlr_trial(input int unsigned cut, input bit collar_open);
     amb_net_bits_t din;
     amb_net_bits_t dout;
     amb_net_access_t seen;
-    string what = $sformatf("Test-Logic-Reset after %0d bits of Shift-DR", m);
-    open_to(net.with_roots(1'b1, 1'b0, 1'b1), what);
+    string what = $sformatf("Test-Logic-Reset from Shift-DR %0d bits short", cut);
+    open_to(net.with_roots(collar_open, 1'b0, 1'b1), what);
     expect_access_idle();
-    din = resize(intended(1'b1, REG_WALK_BASE, 32'h0000_5A5A), m);
+    din = resize(intended(1'b1, REG_WALK_BASE, 32'h0000_5A5A), net.length() - cut);
     free_scan(din, what, dout, EXIT_TLR);
     check(net.starts(net.last_payload) !== 1'b1, $sformatf(
           "%s: the update it passes holds start 1 with the key (payload 0x%015h), trial not as planned",
@@ -757,6 +766,30 @@ class amb_test_net_wrong_length extends amb_network_test;
     net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
     net_scan(net.current(), '0, {what, ", first scan after it"}, dout, 2);
     capture_access({what, ", capture after it"}, seen);
+  endtask
+
+  // A scan with no shift after a capture with ready 1: REG_ACCESS keeps the captured word, whose
+  // ready bit is a start and whose bits 8:1 are never the key
+  task automatic no_shift_trial();
+    amb_net_bits_t din;
+    amb_net_bits_t dout;
+    amb_net_access_t seen;
+    string what = "scan with no shift after a result";
+    open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
+    start_access(1'b0, REG_ID, '0, {what, ", start"}, net.current());
+    wait_clk(ANSWERED);
+    net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, ID_VALUE);
+    din = new[0];
+    free_scan(din, what, dout);
+    check(net.key_error(net.last_payload) === 1'b1, $sformatf(
+          "%s: the model does not see a rejected start (payload 0x%015h)", what, net.last_payload));
+    wait_clk(ANSWERED);
+    watch_expect({what, ", APB side"});
+    check_fifo({what, ", FIFO"});
+    net.access_expect(1'b0, 1'b1, 1'b1, 1'b0);
+    net_scan(net.current(), '0, {what, ", next capture"}, dout);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout);
   endtask
 
   virtual task run();
@@ -777,9 +810,11 @@ class amb_test_net_wrong_length extends amb_network_test;
     trial(1, 1'b0, REG_SHAPE0 + 16'h18, 1'b0);
     trial(-1, 1'b1, REG_WALK_BASE, 1'b1);
     trial(2, 1'b1, REG_WALK_BASE, 1'b1);
-    tlr_trial(20);
-    tlr_trial(44);
-    tlr_trial(60);
+    tlr_trial(1, 1'b0);
+    tlr_trial(2, 1'b0);
+    tlr_trial(3, 1'b1);
+    tlr_trial(7, 1'b1);
+    no_shift_trial();
 
     // A whole access still works, and the FIFO is as loaded
     begin
@@ -825,7 +860,8 @@ class amb_test_net_tap_reset extends amb_network_test;
     // The long scan, reset after about half of it
     net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, write ? 32'h0 : value ^ 32'h1);
     din = net.scan_bits(net.all_results(1'b1, 1'b1), net.payload(1'b1, 1'b1, REG_WALK_BASE, 32'h0));
-    din = resize(din, din.size() / 2);
+    // trst_n halfway; Test-Logic-Reset 3 bits short, which its Update-DR keeps from a start
+    din = resize(din, by_trst ? din.size() / 2 : din.size() - 3);
     free_scan(din, what, dout, by_trst ? EXIT_TRST : EXIT_TLR);
     check(by_trst || !access_on_path || net.starts(net.last_payload) !== 1'b1, $sformatf(
           "%s: the update it passes holds start 1 with the key, trial not as planned", what));
@@ -1041,27 +1077,35 @@ class amb_test_net_ir_change extends amb_network_test;
 endclass
 
 // SCAN TIME
-// TCK cycles to read every collar's result by network scans (opening scans and the read) against
-// one REG_ACCESS read of COLLAR_STATUS per collar, each scan from and to Run-Test/Idle.
+// TCK cycles to read every collar's result by network scans against one REG_ACCESS read of
+// COLLAR_STATUS per collar, both from Run-Test/Idle with NETWORK loaded and every SIB closed, in
+// the sequences that the specification counts. Each result is checked on the way.
 class amb_test_net_scan_time extends amb_network_test;
+  localparam int unsigned POLL_IDLE = 3;  // Run-Test/Idle cycles ahead of each polling scan
+
   virtual task run();
     amb_net_bits_t dout;
     longint unsigned start;
     longint unsigned open_cycles;
     longint unsigned read_cycles;
+    longint unsigned access_open_cycles;
     longint unsigned access_cycles;
+    longint unsigned stated[4];
     int unsigned open_scans;
-    int unsigned access_scans;
+    int unsigned repeats = 0;
     int unsigned read_len;
-    logic [31:0] value;
+    int unsigned n = int'(cfg.num_collars);
+    int unsigned banks = net_banks(n);
     logic [1:0] none[int unsigned];
 
     bind_model();
-    stuck_cell(int'(cfg.num_collars) - 1);
+    stuck_cell(n - 1);
     run_groups(8'h80, MODE_REPAIRED, none, "results");
     wait_clk(50);
+    env.tap.select_ir(IR_NETWORK);
+    env.tap.idle_edges(1);
 
-    // Network: from the closed path to every result, then one reading scan
+    // Network: three opening scans, then the reading scan
     start = tck_cycles;
     open_scans = net_scans;
     open_to(net.all_results(1'b0, 1'b0), "opening scans");
@@ -1071,35 +1115,71 @@ class amb_test_net_scan_time extends amb_network_test;
     read_len = net.length();
     net_scan(net.current(), '0, "reading scan", dout);
     read_cycles = tck_cycles - start;
-    for (int unsigned c = 0; c < cfg.num_collars; c++)
+    for (int unsigned c = 0; c < n; c++)
       check(net.result_seen(dout, c) == result_now[c], $sformatf(
             "collar %0d result 0x%0h in the reading scan, expected 0x%0h", c,
             net.result_seen(dout, c), result_now[c]));
 
-    // REG_ACCESS: open the access SIB alone, then one read per collar, each started by the scan
-    // whose capture returns the previous result
+    // REG_ACCESS: the access SIB opened, a start scan, then one polling scan per collar that
+    // returns its COLLAR_STATUS and starts the read of the next collar
     env.tap.tms_reset();
     net.reset();
+    env.tap.select_ir(IR_NETWORK);
+    env.tap.idle_edges(1);
     start = tck_cycles;
-    access_scans = net_scans;
     open_to(net.with_roots(1'b0, 1'b0, 1'b1), "open the access SIB");
-    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
-      net_access(1'b0, REG_COLLAR_STATUS + 16'(4 * c), '0, value,
-                 $sformatf("REG_ACCESS read of COLLAR_STATUS %0d", c));
-      check(value[3:0] == result_now[c], $sformatf(
-            "COLLAR_STATUS %0d read through REG_ACCESS 0x%0h, expected 0x%0h", c, value[3:0],
-            result_now[c]));
+    access_open_cycles = tck_cycles - start;
+    start = tck_cycles;
+    expect_access_idle();
+    net_scan(net.current(), net.payload(1'b1, 1'b0, REG_COLLAR_STATUS, '0), "start scan", dout);
+    for (int unsigned c = 0; c < n; c++) begin
+      amb_net_access_t payload = '0;
+      amb_net_access_t seen;
+      if (c + 1 < n) payload = net.payload(1'b1, 1'b0, REG_COLLAR_STATUS + 16'(4 * (c + 1)), '0);
+      repeat (POLL_IDLE) step(1'b0);
+      net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'(result_now[c]));
+      net.access_capture[NET_OUT_READY] = 1'bx;
+      net_scan(net.current(), payload, $sformatf("polling scan of collar %0d", c), dout);
+      seen = net.access_seen(dout);
+      if (seen[NET_OUT_READY] !== 1'b1) begin
+        // Not held yet: the start in this scan was rejected; poll again without a start
+        repeats++;
+        wait_clk(ANSWERED);
+        net.access_expect(1'b1, 1'b1, 1'b1, 1'b0, 32'(result_now[c]));
+        net_scan(net.current(), '0, $sformatf("repeated polling scan of collar %0d", c), dout);
+        if (c + 1 < n) begin
+          expect_access_idle();
+          net_scan(net.current(), payload, $sformatf("start of collar %0d again", c + 1), dout);
+        end
+      end
     end
     access_cycles = tck_cycles - start;
-    access_scans = net_scans - access_scans;
 
-    $display("SCAN TIME build %0d, %0d collars: network %0d TCK cycles (%0d opening scans, %0d cycles, and one reading scan of %0d bits, %0d cycles), REG_ACCESS %0d TCK cycles (%0d scans of 3 and 61 bits)",
-             build, cfg.num_collars, open_cycles + read_cycles, open_scans, open_cycles, read_len,
-             read_cycles, access_cycles, access_scans);
-    check(read_len == 3 + net_banks(int'(cfg.num_collars)) + 5 * int'(cfg.num_collars), $sformatf(
-          "reading scan of %0d bits", read_len));
-    check(read_cycles == read_len + 5, $sformatf("reading scan took %0d TCK cycles", read_cycles));
-    check(open_cycles + read_cycles < access_cycles, "network read not faster than REG_ACCESS");
+    $display("SCAN TIME build %0d, %0d collars, TCK cycles: network opening scans %0d (%0d scans), network reading scan %0d (%0d bits), REG_ACCESS opening scan %0d, REG_ACCESS start and polling scans %0d (%0d polls repeated)",
+             build, n, open_cycles, open_scans, read_cycles, read_len, access_open_cycles,
+             access_cycles, repeats);
+
+    // The figures of the specification's scan-time table, from its rules
+    stated[0] = 3 + 5 + (3 + banks + 5) + (3 + banks + n + 5);
+    stated[1] = 3 + banks + 5 * n + 5;
+    stated[2] = 3 + 5;
+    stated[3] = (61 + 5) + n * (61 + 5 + POLL_IDLE);
+    if (build == 0)
+      check(stated[0] == 44 && stated[1] == 90 && stated[2] == 8 && stated[3] == 1170,
+            "build 0 figures differ from the scan-time table");
+    if (build == 4)
+      check(stated[0] == 104 && stated[1] == 336 && stated[2] == 8 && stated[3] == 4482,
+            "build 4 figures differ from the scan-time table");
+    check(open_cycles == stated[0] && open_scans == 3, $sformatf(
+          "network opening scans took %0d TCK cycles in %0d scans, stated %0d in 3", open_cycles,
+          open_scans, stated[0]));
+    check(read_cycles == stated[1], $sformatf("network reading scan took %0d TCK cycles, stated %0d",
+                                              read_cycles, stated[1]));
+    check(access_open_cycles == stated[2], $sformatf(
+          "REG_ACCESS opening scan took %0d TCK cycles, stated %0d", access_open_cycles, stated[2]));
+    check(access_cycles == stated[3] && repeats == 0, $sformatf(
+          "REG_ACCESS start and polling scans took %0d TCK cycles with %0d polls repeated, stated %0d",
+          access_cycles, repeats, stated[3]));
   endtask
 endclass
 

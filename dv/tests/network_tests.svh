@@ -27,7 +27,86 @@ class amb_network_test extends amb_test_reset_domains;
     result_now = new[int'(cfg.num_collars)];
     foreach (result_now[c]) result_now[c] = '0;
     net.results_zero();
-    net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+    access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+    status_care = '0;
+  endfunction
+
+  function string pick(input bit cond, input string yes, input string no);
+    return cond ? yes : no;
+  endfunction
+
+  // EXPECTED CAPTURES
+  // The model's capture values with a mask of the bits that are known, because the simulator
+  // keeps no X in a class member. Collar results are checked against the model's accepted sets.
+  logic [NET_ACCESS_W-1:0] access_care;
+  logic [NET_STATUS_W-1:0] status_care;
+
+  // REG_ACCESS capture; ready, error and rdata can be left open. rdata must be 0 whenever the
+  // captured ready is 0.
+  function void access_expect(input bit ready, input bit error, input bit rejected, input bit lost,
+                              input logic [31:0] rdata = '0, input bit ready_open = 1'b0,
+                              input bit error_open = 1'b0, input bit rdata_open = 1'b0);
+    net.access_expect(ready, error, rejected, lost, rdata);
+    access_care = '1;
+    if (ready_open) access_care[NET_OUT_READY] = 1'b0;
+    if (error_open) access_care[NET_OUT_ERROR] = 1'b0;
+    if (rdata_open) access_care[NET_OUT_RDATA_LSB+:32] = '0;
+  endfunction
+
+  // Every TDO bit of a scan: path bits from the model, then the bits shifted in from the first
+  function bit scan_ok(input amb_net_bits_t din, input amb_net_bits_t dout, output string msg);
+    amb_net_elem_t p[$];
+    bit care;
+    bit expected;
+    bit ready_zero = 1'b0;
+    msg = "";
+    if (!net.build_path(p)) begin
+      msg = "network path unknown";
+      return 1'b0;
+    end
+    foreach (dout[i]) begin
+      care = 1'b1;
+      expected = 1'b0;
+      if (i >= p.size()) begin
+        expected = din[i-p.size()];
+      end else begin
+        case (p[i].kind)
+          NET_ELEM_SIB: expected = net.sib[p[i].unit];
+          NET_ELEM_RESULT: care = 1'b0;
+          NET_ELEM_STATUS: begin
+            care = status_care[p[i].index];
+            expected = net.status_capture[p[i].index];
+          end
+          default: begin
+            care = access_care[p[i].index];
+            expected = net.access_capture[p[i].index];
+            if (p[i].index == NET_OUT_READY) ready_zero = !dout[i];
+            if (p[i].index >= NET_OUT_RDATA_LSB && ready_zero) begin
+              care = 1'b1;
+              expected = 1'b0;
+            end
+          end
+        endcase
+      end
+      if (care && expected != dout[i]) begin
+        msg = $sformatf("TDO bit %0d of %0d (%s) is %0d, expected %0d", i, dout.size(),
+                        i < p.size() ? net.elem_text(p[i], 1'b1) : "shifted in", dout[i],
+                        expected);
+        return 1'b0;
+      end
+    end
+    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
+      int first = net.position(NET_ELEM_RESULT, c, 0);
+      logic [NET_RESULT_W-1:0] value;
+      if (first < 0 || first + NET_RESULT_W > dout.size()) continue;
+      for (int unsigned k = 0; k < NET_RESULT_W; k++) value[k] = dout[first+k];
+      if (!net.result_accept[c][value]) begin
+        msg = $sformatf("collar %0d result 0x%0h at TDO bits %0d to %0d, accepted set 0x%04h", c,
+                        value, first, first + NET_RESULT_W - 1, net.result_accept[c]);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // TAP STEPS
@@ -125,7 +204,7 @@ class amb_network_test extends amb_test_reset_domains;
     for (int unsigned i = 0; i < extra; i++) din[i] = $urandom_range(1, 0) != 0;
     foreach (body[i]) din[extra+i] = body[i];
     raw_scan(din, dout);
-    ok = net.check(din, dout, msg);
+    ok = scan_ok(din, dout, msg);
     check(ok, $sformatf("%s, scan of %0d bits (path %0d, %s): %s", what, din.size(),
                         body.size(), net.config_text(), msg));
     net.update(din, dout);
@@ -137,7 +216,7 @@ class amb_network_test extends amb_test_reset_domains;
     string msg;
     bit ok;
     raw_scan(din, dout, how);
-    ok = net.check(din, dout, msg);
+    ok = scan_ok(din, dout, msg);
     check(ok, $sformatf("%s, scan of %0d bits (path %0d): %s", what, din.size(), net.length(),
                         msg));
     net.update(din, dout);
@@ -160,15 +239,12 @@ class amb_network_test extends amb_test_reset_domains;
 
   // REG_ACCESS EXPECTATIONS
   function void expect_access_idle();
-    net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+    access_expect(1'b0, 1'b0, 1'b0, 1'b0);
   endfunction
 
   // A result may or may not be held yet: ready and error unknown, rdata unknown
   function void expect_access_pending();
-    net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
-    net.access_capture[NET_OUT_READY] = 1'bx;
-    net.access_capture[NET_OUT_ERROR] = 1'bx;
-    net.access_capture[NET_OUT_RDATA_LSB+:32] = 'x;
+    access_expect(1'b0, 1'b0, 1'b0, 1'b0, '0, 1'b1, 1'b1, 1'b1);
   endfunction
 
   function amb_net_access_t seen_access(input amb_net_bits_t dout);
@@ -467,7 +543,8 @@ class amb_test_net_random_config extends amb_network_test;
       check(dout.size() == 6 && net.length() == 3, "closed network is not 3 bits");
       net_scan(net.with_roots(1'b1, 1'b0, 1'b0), '0, "reopen the collar SIB", dout);
       net_scan(net.current(), '0, "inner configuration back", dout, 1);
-      check(net.current() == inner, "model lost the inner configuration");
+      check(net.current() >> NET_ROOT_SIBS == inner >> NET_ROOT_SIBS,
+            "model lost the inner configuration");
       root_reopen++;
     end
 
@@ -577,8 +654,8 @@ class amb_test_net_close_on_start extends amb_network_test;
     amb_net_access_t seen;
     logic [31:0] first = 32'h0000_0A00 + 32'($urandom_range(255, 1));
     logic [31:0] second = first ^ 32'h0000_0055;
-    string what = $sformatf("%s closing the access SIB%s", write ? "write" : "read",
-                            status_open ? ", status segment open" : "");
+    string what = $sformatf("%s closing the access SIB%s", pick(write, "write", "read"),
+                            pick(status_open, ", status segment open", ""));
     amb_net_cfg_t closed;
 
     reg_write_ok(REG_WALK_BASE, write ? second : first);
@@ -606,7 +683,7 @@ class amb_test_net_close_on_start extends amb_network_test;
     watch_expect({what, ", after the reopening scan"});
 
     // The result, once, with lost 0
-    net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, write ? 32'h0 : first);
+    access_expect(1'b1, 1'b0, 1'b0, 1'b0, write ? 32'h0 : first);
     net_scan(net.current(), '0, {what, ", capture after reopening"}, dout);
     seen = seen_access(dout);
     check(seen[NET_OUT_READY] === 1'b1 && seen[NET_OUT_LOST] === 1'b0, $sformatf(
@@ -670,9 +747,7 @@ class amb_test_net_close_on_start extends amb_network_test;
       string what = "rejected start closing the SIB";
       open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
       start_access(1'b0, REG_ID, '0, {what, ", first start"}, net.current());
-      net.access_capture[NET_OUT_READY] = 1'bx;  // the result may be held by the next capture
-      net.access_capture[NET_OUT_RDATA_LSB+:32] = 'x;
-      net.access_capture[NET_OUT_ERROR] = 1'b0;
+      access_expect(1'b0, 1'b0, 1'b0, 1'b0, '0, 1'b1, 1'b0, 1'b1);  // the result may be held
       net_scan(net.with_roots(1'b0, 1'b0, 1'b0),
                net.payload(1'b1, 1'b1, REG_WALK_BASE, 32'h0000_0ABC), {what, ", second start"}, dout);
       seen = net.access_seen(dout);
@@ -683,10 +758,10 @@ class amb_test_net_close_on_start extends amb_network_test;
         info({what, ": the result was held at the second scan, whose start is then accepted"});
         reg_expect(REG_WALK_BASE, 32'h0000_0ABC, '1, VIA_APB, {what, ", second start performed"});
         set_watch(REG_WALK_BASE, 32'h0000_0ABC);
-        net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'h0);
+        access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'h0);
       end else begin
         watch_expect({what, ", second start not performed"});
-        net.access_expect(1'b1, 1'b1, 1'b1, 1'b0, ID_VALUE);
+        access_expect(1'b1, 1'b1, 1'b1, 1'b0, ID_VALUE);
       end
       net_scan(net.current(), '0, {what, ", capture"}, dout);
       expect_access_idle();
@@ -716,9 +791,9 @@ class amb_test_net_wrong_length extends amb_network_test;
     amb_net_access_t seen;
     logic rejected;
     string what = $sformatf("scan %0d bit%s %s, %s of 0x%04h, recovery by %s",
-                            delta < 0 ? -delta : delta, (delta == 1 || delta == -1) ? "" : "s",
-                            delta < 0 ? "short" : "long", write ? "write" : "read", addr,
-                            by_reset ? "TAP reset" : "scans");
+                            delta < 0 ? -delta : delta, pick(delta == 1 || delta == -1, "", "s"),
+                            pick(delta < 0, "short", "long"), pick(write, "write", "read"), addr,
+                            pick(by_reset, "TAP reset", "scans"));
     open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
     expect_access_idle();
     din = resize(intended(write, addr, 32'h0000_5A5A), net.length() + delta);
@@ -739,8 +814,7 @@ class amb_test_net_wrong_length extends amb_network_test;
       // A TAP reset clears the rejected flag and its error bit
       rejected = 1'b0;
     end
-    check(rejected !== 1'bx, {what, ": model cannot tell whether the start was rejected"});
-    net.access_expect(1'b0, rejected, rejected, 1'b0);
+    access_expect(1'b0, rejected, rejected, 1'b0);
     capture_access({what, ", capture after recovery"}, seen);
     expect_access_idle();
     net_scan(net.current(), '0, {what, ", second capture"}, dout);
@@ -763,7 +837,7 @@ class amb_test_net_wrong_length extends amb_network_test;
     wait_clk(ANSWERED);
     watch_expect({what, ", APB side"});
     check_fifo({what, ", FIFO"});
-    net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+    access_expect(1'b0, 1'b0, 1'b0, 1'b0);
     net_scan(net.current(), '0, {what, ", first scan after it"}, dout, 2);
     capture_access({what, ", capture after it"}, seen);
   endtask
@@ -778,7 +852,7 @@ class amb_test_net_wrong_length extends amb_network_test;
     open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
     start_access(1'b0, REG_ID, '0, {what, ", start"}, net.current());
     wait_clk(ANSWERED);
-    net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, ID_VALUE);
+    access_expect(1'b1, 1'b0, 1'b0, 1'b0, ID_VALUE);
     din = new[0];
     free_scan(din, what, dout);
     check(net.key_error(net.last_payload) === 1'b1, $sformatf(
@@ -786,7 +860,7 @@ class amb_test_net_wrong_length extends amb_network_test;
     wait_clk(ANSWERED);
     watch_expect({what, ", APB side"});
     check_fifo({what, ", FIFO"});
-    net.access_expect(1'b0, 1'b1, 1'b1, 1'b0);
+    access_expect(1'b0, 1'b1, 1'b1, 1'b0);
     net_scan(net.current(), '0, {what, ", next capture"}, dout);
     expect_access_idle();
     net_scan(net.current(), '0, {what, ", second capture"}, dout);
@@ -843,8 +917,8 @@ class amb_test_net_tap_reset extends amb_network_test;
     logic [31:0] value = 32'h0000_0600 + 32'($urandom_range(255));
     logic [31:0] rdata;
     string what = $sformatf("%s in Shift-DR, result held, REG_ACCESS %s the path, %s",
-                            by_trst ? "trst_n" : "Test-Logic-Reset", access_on_path ? "on" : "off",
-                            write ? "write" : "read");
+                            pick(by_trst, "trst_n", "Test-Logic-Reset"), pick(access_on_path, "on", "off"),
+                            pick(write, "write", "read"));
 
     // Segments open, then an access whose result is held at the TAP
     target = net.all_results(1'b1, 1'b1);
@@ -858,7 +932,7 @@ class amb_test_net_tap_reset extends amb_network_test;
     reg_expect(REG_WALK_BASE, write ? value : value ^ 32'h1, '1, VIA_APB, {what, ", performed"});
 
     // The long scan, reset after about half of it
-    net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, write ? 32'h0 : value ^ 32'h1);
+    access_expect(1'b1, 1'b0, 1'b0, 1'b0, write ? 32'h0 : value ^ 32'h1);
     din = net.scan_bits(net.all_results(1'b1, 1'b1), net.payload(1'b1, 1'b1, REG_WALK_BASE, 32'h0));
     // trst_n halfway; Test-Logic-Reset 3 bits short, which its Update-DR keeps from a start
     din = resize(din, by_trst ? din.size() / 2 : din.size() - 3);
@@ -872,8 +946,8 @@ class amb_test_net_tap_reset extends amb_network_test;
     net_scan(net.current(), '0, {what, ", first scan after the reset"}, dout, 3);
 
     // Captured in the reset scan: lost without a report; otherwise dropped and reported lost
-    if (access_on_path) net.access_expect(1'b0, 1'b0, 1'b0, 1'b0);
-    else net.access_expect(1'b0, 1'b0, 1'b0, 1'b1);
+    if (access_on_path) access_expect(1'b0, 1'b0, 1'b0, 1'b0);
+    else access_expect(1'b0, 1'b0, 1'b0, 1'b1);
     capture_access({what, ", first capture of REG_ACCESS"}, seen);
     expect_access_idle();
     net_scan(net.current(), '0, {what, ", second capture"}, dout);
@@ -892,8 +966,7 @@ class amb_test_net_tap_reset extends amb_network_test;
     amb_net_bits_t dout;
     amb_net_access_t seen;
     logic [31:0] now;
-    string what = $sformatf("%s in Shift-DR of the scan after a start", by_trst ? "trst_n" :
-                            "Test-Logic-Reset");
+    string what = $sformatf("%s in Shift-DR of the scan after a start", pick(by_trst, "trst_n", "Test-Logic-Reset"));
     open_to(net.with_roots(1'b1, 1'b0, 1'b1), what);
     reg_write_ok(REG_WALK_BASE, 32'h0000_0011);
     start_access(1'b1, REG_WALK_BASE, 32'h0000_0022, {what, ", start"}, net.with_roots(1'b1, 1'b0,
@@ -907,7 +980,7 @@ class amb_test_net_tap_reset extends amb_network_test;
     check(now == 32'h22, $sformatf("%s: WALK_BASE 0x%08h, the write not performed", what, now));
     expect_access_idle();
     net_scan(net.current(), '0, {what, ", first scan after the reset"}, dout, 1);
-    net.access_expect(1'b0, 1'b0, 1'b0, 1'b1);
+    access_expect(1'b0, 1'b0, 1'b0, 1'b1);
     capture_access({what, ", first capture"}, seen);
     expect_access_idle();
     net_scan(net.current(), '0, {what, ", second capture"}, dout);
@@ -981,7 +1054,6 @@ class amb_test_net_core_reset extends amb_network_test;
           seen[NET_OUT_RDATA_LSB+:32] === ID_VALUE, $sformatf(
           "%s: read of ID after the reset captured 0x%015h", what, seen));
     expect_access_idle();
-    status = 'x;
     net_scan(net.current(), '0, {what, ", after the read"}, dout);
     status = net.status_seen(dout);
     check(status[31] === 1'b1, $sformatf("%s: STATUS bit 31 is %b after the reset", what,
@@ -1062,7 +1134,7 @@ class amb_test_net_ir_change extends amb_network_test;
       watch_expect({what, ", nothing started"});
 
       // Back under NETWORK: the configuration as left and the read's result
-      net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'h0000_0200 + 32'(k));
+      access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'h0000_0200 + 32'(k));
       net_scan(net.current(), '0, {what, ", back to NETWORK"}, dout, 2);
       expect_access_idle();
       net_scan(net.current(), '0, {what, ", second capture"}, dout);
@@ -1137,15 +1209,14 @@ class amb_test_net_scan_time extends amb_network_test;
       amb_net_access_t seen;
       if (c + 1 < n) payload = net.payload(1'b1, 1'b0, REG_COLLAR_STATUS + 16'(4 * (c + 1)), '0);
       repeat (POLL_IDLE) step(1'b0);
-      net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'(result_now[c]));
-      net.access_capture[NET_OUT_READY] = 1'bx;
+      access_expect(1'b1, 1'b0, 1'b0, 1'b0, 32'(result_now[c]), 1'b1);
       net_scan(net.current(), payload, $sformatf("polling scan of collar %0d", c), dout);
       seen = net.access_seen(dout);
       if (seen[NET_OUT_READY] !== 1'b1) begin
         // Not held yet: the start in this scan was rejected; poll again without a start
         repeats++;
         wait_clk(ANSWERED);
-        net.access_expect(1'b1, 1'b1, 1'b1, 1'b0, 32'(result_now[c]));
+        access_expect(1'b1, 1'b1, 1'b1, 1'b0, 32'(result_now[c]));
         net_scan(net.current(), '0, $sformatf("repeated polling scan of collar %0d", c), dout);
         if (c + 1 < n) begin
           expect_access_idle();

@@ -1032,6 +1032,12 @@ class amb_test_net_core_reset extends amb_network_test;
     net.status_unknown();
     rst_fall_at = edges;
     net_scan(net.current(), '0, {what, ", capture"}, dout);
+    begin
+      string shown = "";
+      for (int unsigned c = 0; c < cfg.num_collars; c++)
+        shown = {shown, $sformatf(" %0h", net.result_seen(dout, c))};
+      info($sformatf("%s: captured results%s", what, shown));
+    end
     status = net.status_seen(dout);
     if (edges >= 5)
       check(status[31] === 1'b0, $sformatf("%s: STATUS bit 31 is %b, core in reset", what,

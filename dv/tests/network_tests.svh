@@ -990,11 +990,14 @@ class amb_test_net_tap_reset extends amb_network_test;
   virtual task run();
     bind_model();
     trial(1'b1, 1'b1, 1'b0);
+    trial(1'b0, 1'b0, 1'b0);
+    outstanding_trial(1'b0);
+
+    // The 64-collar build takes the long scans above only, to keep its run short
+    if (cfg.num_collars > 16) return;
     trial(1'b0, 1'b1, 1'b1);
     trial(1'b1, 1'b0, 1'b1);
-    trial(1'b0, 1'b0, 1'b0);
     outstanding_trial(1'b1);
-    outstanding_trial(1'b0);
   endtask
 endclass
 

@@ -1,9 +1,10 @@
 // Top-level tests of the access network, every TDO bit checked against the network model.
 
 // SHARED HELPERS
-// Scans of any length from Run-Test/Idle, Update or Test-Logic-Reset, checked bit by bit against
-// the model and then applied to it. REG_ACCESS expectations are set by each test from the register
-// access protocol, results from COLLAR_STATUS as the model and the specification predict it.
+// Scans of any length from Run-Test/Idle, Update or Test-Logic-Reset. The TAP driver's pin monitor
+// checks every TDO bit of each NETWORK scan against the network model and applies its Update-DR
+// and every TAP reset to it. REG_ACCESS expectations are set by each test from the register access
+// protocol, results from COLLAR_STATUS as the model and the specification predict it.
 class amb_network_test extends amb_test_reset_domains;
   localparam int unsigned ANSWERED = 300;  // clk cycles after a start by which the result is held
 
@@ -21,92 +22,36 @@ class amb_network_test extends amb_test_reset_domains;
   logic [31:0] watch_values[$];
   logic [NET_RESULT_W-1:0] result_now[];  // expected result per collar
 
-  // The model of the network behind the TAP driver; every scan of the test goes through it
   function void bind_model();
-    net = new(int'(cfg.num_collars));
+    net = env.tap.net;
     result_now = new[int'(cfg.num_collars)];
     foreach (result_now[c]) result_now[c] = '0;
     net.results_zero();
+    net.status_unknown();
     access_expect(1'b0, 1'b0, 1'b0, 1'b0);
-    status_care = '0;
   endfunction
 
   function string pick(input bit cond, input string yes, input string no);
     return cond ? yes : no;
   endfunction
 
-  // EXPECTED CAPTURES
-  // The model's capture values with a mask of the bits that are known, because the simulator
-  // keeps no X in a class member. Collar results are checked against the model's accepted sets.
-  logic [NET_ACCESS_W-1:0] access_care;
-  logic [NET_STATUS_W-1:0] status_care;
-
-  // REG_ACCESS capture; ready, error and rdata can be left open. rdata must be 0 whenever the
-  // captured ready is 0.
+  // REG_ACCESS capture; ready, error and rdata can be left open. The model checks rdata 0
+  // whenever the captured ready is 0.
   function void access_expect(input bit ready, input bit error, input bit rejected, input bit lost,
                               input logic [31:0] rdata = '0, input bit ready_open = 1'b0,
                               input bit error_open = 1'b0, input bit rdata_open = 1'b0);
-    net.access_expect(ready, error, rejected, lost, rdata);
-    access_care = '1;
-    if (ready_open) access_care[NET_OUT_READY] = 1'b0;
-    if (error_open) access_care[NET_OUT_ERROR] = 1'b0;
-    if (rdata_open) access_care[NET_OUT_RDATA_LSB+:32] = '0;
+    net.access_expect(ready, error, rejected, lost, rdata, !rdata_open);
+    if (ready_open) net.access_known[NET_OUT_READY] = 1'b0;
+    if (error_open) net.access_known[NET_OUT_ERROR] = 1'b0;
+    if (rdata_open) net.access_known[NET_OUT_RDATA_LSB+:32] = '0;
   endfunction
 
-  // Every TDO bit of a scan: path bits from the model, then the bits shifted in from the first
-  function bit scan_ok(input amb_net_bits_t din, input amb_net_bits_t dout, output string msg);
-    amb_net_elem_t p[$];
-    bit care;
-    bit expected;
-    bit ready_zero = 1'b0;
-    msg = "";
-    if (!net.build_path(p)) begin
-      msg = "network path unknown";
-      return 1'b0;
-    end
-    foreach (dout[i]) begin
-      care = 1'b1;
-      expected = 1'b0;
-      if (i >= p.size()) begin
-        expected = din[i-p.size()];
-      end else begin
-        case (p[i].kind)
-          NET_ELEM_SIB: expected = net.sib[p[i].unit];
-          NET_ELEM_RESULT: care = 1'b0;
-          NET_ELEM_STATUS: begin
-            care = status_care[p[i].index];
-            expected = net.status_capture[p[i].index];
-          end
-          default: begin
-            care = access_care[p[i].index];
-            expected = net.access_capture[p[i].index];
-            if (p[i].index == NET_OUT_READY) ready_zero = !dout[i];
-            if (p[i].index >= NET_OUT_RDATA_LSB && ready_zero) begin
-              care = 1'b1;
-              expected = 1'b0;
-            end
-          end
-        endcase
-      end
-      if (care && expected != dout[i]) begin
-        msg = $sformatf("TDO bit %0d of %0d (%s) is %0d, expected %0d", i, dout.size(),
-                        i < p.size() ? net.elem_text(p[i], 1'b1) : "shifted in", dout[i],
-                        expected);
-        return 1'b0;
-      end
-    end
-    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
-      int first = net.position(NET_ELEM_RESULT, c, 0);
-      logic [NET_RESULT_W-1:0] value;
-      if (first < 0 || first + NET_RESULT_W > dout.size()) continue;
-      for (int unsigned k = 0; k < NET_RESULT_W; k++) value[k] = dout[first+k];
-      if (!net.result_accept[c][value]) begin
-        msg = $sformatf("collar %0d result 0x%0h at TDO bits %0d to %0d, accepted set 0x%04h", c,
-                        value, first, first + NET_RESULT_W - 1, net.result_accept[c]);
-        return 1'b0;
-      end
-    end
-    return 1'b1;
+  function bit payload_starts();
+    return net.starts(net.last_payload, net.last_payload_known) == NET_YES;
+  endfunction
+
+  function bit payload_start_free();
+    return net.starts(net.last_payload, net.last_payload_known) == NET_NO;
   endfunction
 
   // TAP STEPS
@@ -130,10 +75,13 @@ class amb_network_test extends amb_test_reset_domains;
   // rising edge that lies that many edges before the capture edge (idle edges are added in
   // Run-Test/Idle for more than three).
   task automatic raw_scan(input amb_net_bits_t din, output amb_net_bits_t dout,
-                          input exit_e how = EXIT_UPDATE);
+                          input exit_e how = EXIT_UPDATE, input string what = "");
     int unsigned n = din.size();
+    int unsigned errors_before;
+    string path = $sformatf("path %0d, %s", net.known() ? net.length() : 0, net.config_text());
     bit out_bit;
     env.tap.select_ir(IR_NETWORK);
+    errors_before = amb_report::errors;
     if (rst_fall_at >= 3 && env.tap.state != TAP_RTI) step(1'b0);
     if (rst_fall_at >= 3) begin
       // From just after a rising edge in Run-Test/Idle, TMS still low
@@ -162,6 +110,8 @@ class amb_network_test extends amb_test_reset_domains;
       step(1'b0);
       env.tap.state = TAP_RTI;
       net_scans++;
+      if (amb_report::errors != errors_before)
+        error($sformatf("%s: the scan with no shift above failed (%s)", what, path));
       return;
     end
     step(1'b0);  // capture edge, Shift-DR
@@ -188,6 +138,8 @@ class amb_network_test extends amb_test_reset_domains;
       end
     endcase
     net_scans++;
+    if (amb_report::errors != errors_before)
+      error($sformatf("%s: the scan of %0d bits above failed (%s)", what, n, path));
   endtask
 
   // A scan whose last path-length bits load next and payload; extra random bits go first and must
@@ -197,30 +149,17 @@ class amb_network_test extends amb_test_reset_domains;
                           input int unsigned extra = 0);
     amb_net_bits_t body;
     amb_net_bits_t din;
-    string msg;
-    bit ok;
     body = net.scan_bits(next, payload);
     din  = new[extra + body.size()];
     for (int unsigned i = 0; i < extra; i++) din[i] = $urandom_range(1, 0) != 0;
     foreach (body[i]) din[extra+i] = body[i];
-    raw_scan(din, dout);
-    ok = scan_ok(din, dout, msg);
-    check(ok, $sformatf("%s, scan of %0d bits (path %0d, %s): %s", what, din.size(),
-                        body.size(), net.config_text(), msg));
-    net.update(din, dout);
+    raw_scan(din, dout, EXIT_UPDATE, what);
   endtask
 
-  // A scan of din as given (any length), checked and applied to the model
+  // A scan of din as given (any length)
   task automatic free_scan(input amb_net_bits_t din, input string what,
                            output amb_net_bits_t dout, input exit_e how = EXIT_UPDATE);
-    string msg;
-    bit ok;
-    raw_scan(din, dout, how);
-    ok = scan_ok(din, dout, msg);
-    check(ok, $sformatf("%s, scan of %0d bits (path %0d): %s", what, din.size(), net.length(),
-                        msg));
-    net.update(din, dout);
-    if (how != EXIT_UPDATE) net.reset();
+    raw_scan(din, dout, how, what);
   endtask
 
   function amb_net_access_t idle_payload();
@@ -280,7 +219,7 @@ class amb_network_test extends amb_test_reset_domains;
     check(net.access_on(), $sformatf("%s: access SIB closed at the start", what));
     expect_access_idle();
     net_scan(next, net.payload(1'b1, write, addr, wdata), what, dout);
-    check(net.starts(net.last_payload) === 1'b1, $sformatf(
+    check(payload_starts(), $sformatf(
           "%s: model does not see the start it was given", what));
   endtask
 
@@ -789,7 +728,7 @@ class amb_test_net_wrong_length extends amb_network_test;
     amb_net_bits_t din;
     amb_net_bits_t dout;
     amb_net_access_t seen;
-    logic rejected;
+    bit rejected;
     string what = $sformatf("scan %0d bit%s %s, %s of 0x%04h, recovery by %s",
                             delta < 0 ? -delta : delta, pick(delta == 1 || delta == -1, "", "s"),
                             pick(delta < 0, "short", "long"), pick(write, "write", "read"), addr,
@@ -798,10 +737,12 @@ class amb_test_net_wrong_length extends amb_network_test;
     expect_access_idle();
     din = resize(intended(write, addr, 32'h0000_5A5A), net.length() + delta);
     free_scan(din, what, dout);
-    check(net.starts(net.last_payload) === 1'b0, $sformatf(
+    check(payload_start_free(), $sformatf(
           "%s: the model says REG_ACCESS holds start 1 with the key (payload 0x%015h)", what,
           net.last_payload));
-    rejected = net.key_error(net.last_payload);
+    rejected = net.key_error(net.last_payload, net.last_payload_known) == NET_YES;
+    check(net.key_error(net.last_payload, net.last_payload_known) != NET_UNKNOWN, $sformatf(
+          "%s: the model cannot tell whether the start is rejected", what));
     info($sformatf("%s: REG_ACCESS payload 0x%015h, start %b, reported rejected %b, then %s", what,
                    net.last_payload, net.last_payload[NET_IN_START], rejected, net.config_text()));
     wait_clk(ANSWERED);
@@ -810,7 +751,6 @@ class amb_test_net_wrong_length extends amb_network_test;
 
     if (by_reset || !net.known()) begin
       env.tap.tms_reset();
-      net.reset();
       // A TAP reset clears the rejected flag and its error bit
       rejected = 1'b0;
     end
@@ -830,7 +770,7 @@ class amb_test_net_wrong_length extends amb_network_test;
     expect_access_idle();
     din = resize(intended(1'b1, REG_WALK_BASE, 32'h0000_5A5A), net.length() - cut);
     free_scan(din, what, dout, EXIT_TLR);
-    check(net.starts(net.last_payload) !== 1'b1, $sformatf(
+    check(payload_start_free(), $sformatf(
           "%s: the update it passes holds start 1 with the key (payload 0x%015h), trial not as planned",
           what, net.last_payload));
     check(net.length() == 3, {what, ": model not reset"});
@@ -855,7 +795,7 @@ class amb_test_net_wrong_length extends amb_network_test;
     access_expect(1'b1, 1'b0, 1'b0, 1'b0, ID_VALUE);
     din = new[0];
     free_scan(din, what, dout);
-    check(net.key_error(net.last_payload) === 1'b1, $sformatf(
+    check(net.key_error(net.last_payload, net.last_payload_known) == NET_YES, $sformatf(
           "%s: the model does not see a rejected start (payload 0x%015h)", what, net.last_payload));
     wait_clk(ANSWERED);
     watch_expect({what, ", APB side"});
@@ -937,7 +877,7 @@ class amb_test_net_tap_reset extends amb_network_test;
     // trst_n halfway; Test-Logic-Reset 3 bits short, which its Update-DR keeps from a start
     din = resize(din, by_trst ? din.size() / 2 : din.size() - 3);
     free_scan(din, what, dout, by_trst ? EXIT_TRST : EXIT_TLR);
-    check(by_trst || !access_on_path || net.starts(net.last_payload) !== 1'b1, $sformatf(
+    check(by_trst || !access_on_path || payload_start_free(), $sformatf(
           "%s: the update it passes holds start 1 with the key, trial not as planned", what));
     check(net.length() == 3, "model not reset");
 
@@ -1091,9 +1031,11 @@ class amb_test_net_ir_change extends amb_network_test;
   task automatic bypass_scan(input logic [IR_W-1:0] code, input string what);
     logic [63:0] din;
     logic [63:0] dout;
+    amb_net_bits_t bits;
     env.tap.select_ir(code);
     din = {$urandom, $urandom};
-    env.tap.dr_scan(40, din, dout);
+    env.tap.dr_scan(40, env.tap.bits_of(din, 40), bits);
+    dout = env.tap.word_of(bits);
     check(dout[0] == 1'b0 && dout[39:1] == din[38:0], $sformatf(
           "%s: IR %b DR scan shows 0x%010h for 0x%010h in, expected BYPASS", what, code,
           dout[39:0], din[39:0]));
@@ -1126,12 +1068,10 @@ class amb_test_net_ir_change extends amb_network_test;
 
       start_access(1'b0, REG_WALK_BASE, '0, {what, ", read"}, net.current());
       if (codes[k] == IR_IDCODE) begin
-        env.tap.select_ir(IR_IDCODE);
-        env.tap.dr_scan(32, '0, idcode);
+        env.tap.read_idcode(idcode[31:0]);
         check(idcode[31:0] == cfg.idcode, $sformatf("IDCODE 0x%08h", idcode[31:0]));
         bypass_scan(IR_BYPASS, what);
-        env.tap.select_ir(IR_IDCODE);
-        env.tap.dr_scan(32, '0, idcode);
+        env.tap.read_idcode(idcode[31:0]);
         check(idcode[31:0] == cfg.idcode, $sformatf("IDCODE 0x%08h", idcode[31:0]));
       end else begin
         bypass_scan(codes[k], what);
@@ -1204,7 +1144,6 @@ class amb_test_net_scan_time extends amb_network_test;
     // REG_ACCESS: the access SIB opened, a start scan, then one polling scan per collar that
     // returns its COLLAR_STATUS and starts the read of the next collar
     env.tap.tms_reset();
-    net.reset();
     env.tap.select_ir(IR_NETWORK);
     env.tap.idle_edges(1);
     start = tck_cycles;

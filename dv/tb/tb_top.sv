@@ -23,10 +23,12 @@ module tb_top
 
   always @(posedge tif.clk) tif.cycle <= tif.cycle + 1;
 
-  // TCK runs free unless the remote_bitbang server drives it
+  // TCK runs free unless the remote_bitbang server drives it. Its first value is set after both
+  // resets fall, so a random start value of 1 gives no falling edge before the TAP reset.
   initial begin
+    #2;
     tif.tck = 1'b0;
-    #(TCK_PHASE_PS);
+    #(TCK_PHASE_PS - 2);
     while (!tif.bitbang) #(tif.tck_half_ps) tif.tck = ~tif.tck;
   end
 

@@ -13,6 +13,15 @@ opt_clean
 
 # The extra pass of gran_bits writes bit DataW of a DataW-bit vector, which does not exist, so
 # every merge mask is unchanged.
+# Every flop output is matched, so no partition holds a flop behind another, and two steps cover
+# one. sat cannot fail a partition that holds a flop: its undefined initial state contradicts the
+# defined start of the gate's flops, so its base case has no model and a difference there ends as
+# unknown. sby decides what sat leaves open, with a counterexample.
 [strategy sat]
 use sat
 depth 2
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices

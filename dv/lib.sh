@@ -1,5 +1,5 @@
-# Shared by dv/run_tests.sh, dv/coverage/run.sh and dv/mutants/run_mutants.sh, which source it
-# from the repository root.
+# Shared by dv/run_tests.sh, dv/coverage/run.sh, dv/mutants/run_mutants.sh and the unit bench
+# scripts. The runners source it from the repository root.
 
 # BUILD FOLDER
 # BUILD_DIR becomes absolute, so that the runners can change folder.
@@ -88,4 +88,37 @@ amb_cpu() {
   times >"$1"
   amb_cpu_seconds=$(tail -n 1 "$1" |
     awk '{ t = 0; for (i = 1; i <= 2; i++) { split($i, a, /[ms]/); t += a[1] * 60 + a[2] } printf "%d", t }')
+}
+
+# UNIT BENCH BUILD
+# amb_unit_build DIR TOP OPT ARGUMENT... compiles bench TOP into DIR/obj/tb, with its log in
+# DIR/build.log and OPT as the optimisation of the per-cycle C++. The other arguments (warnings,
+# X handling, parameters and sources) go to Verilator, and a path under the tree root is made
+# relative. Returns Verilator's exit code and leaves the first error in amb_unit_error.
+# Verilator runs from the tree root on relative paths, because an absolute path would put the
+# folder into every $fatal and assertion of the C++. Each generated file is compiled on its own
+# (--output-groups 0). make mutants then builds the same C++ in its copy of the tree and takes
+# what a mutant leaves unchanged from the compiler cache of make test, so every flag that reaches
+# the C++ is the same in both. AMB_FAIL_FAST stops a bench at its first error and a passing run
+# never reaches it. OPT_SLOW keeps gcc's default, so that the slow precompiled header is a cache
+# entry apart from the fast one.
+amb_unit_build() {
+  local dir=$1 top=$2 opt=$3
+  shift 3
+  local root rc=0
+  root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+  case "$dir" in
+    /*) ;;
+    *) dir="$(pwd)/$dir" ;;
+  esac
+  mkdir -p "$dir"
+  amb_unit_error=""
+  (cd "$root" && verilator --binary --timing --assert --top-module "$top" \
+    --output-groups 0 +define+AMB_FAIL_FAST -MAKEFLAGS OPT_FAST="$opt" \
+    --build-jobs "${JOBS:-2}" -Mdir "$dir/obj" -o tb "${@#"$root"/}") >"$dir/build.log" 2>&1 || rc=$?
+  if [ "$rc" -ne 0 ]; then
+    amb_unit_error=$(grep -m1 -E '%Error|error:' "$dir/build.log")
+    amb_unit_error=${amb_unit_error:-"exit $rc, see $dir/build.log"}
+  fi
+  return "$rc"
 }

@@ -3,23 +3,20 @@
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../../.." && pwd)"
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 out="${BUILD_DIR:-$root/build}/unit_access"
 builds="${BUILDS:-0 1 4 6}"
 seeds="${SEEDS:-$(seq -s " " 1 32)}"
 status=0
 # At -O1 the C++ compile took most of the bench's time, so it is unoptimised.
-# From the tree root on relative paths, one compile per file, and stopped at the first error
-# (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
-# copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 for build in $builds; do
   dir="$out/build$build"
-  mkdir -p "$dir"
-  (cd "$root" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --output-groups 0 +define+AMB_FAIL_FAST \
-    -GBUILD="$build" --top-module tb_access -Mdir "$dir" -o tb_access -MAKEFLAGS OPT_FAST=-O0 \
-    rtl/pkg/amb_pkg.sv -F rtl/hub/access.f dv/unit/access/tb_access.sv) > "$dir/build.log" 2>&1 \
+  amb_unit_build "$dir" tb_access -O0 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -GBUILD="$build" \
+    rtl/pkg/amb_pkg.sv -F rtl/hub/access.f dv/unit/access/tb_access.sv \
     || {
-      echo "FAIL tb_access build $build: compile, see $dir/build.log"
+      echo "FAIL tb_access build $build: $amb_unit_error"
       status=1
       [ -n "${FAIL_FAST:-}" ] && break
       continue
@@ -27,7 +24,7 @@ for build in $builds; do
   for seed in $seeds; do
     log="$dir/run_seed$seed.log"
     sim_rc=0
-    "$dir/tb_access" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || sim_rc=$?
+    "$dir/obj/tb" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1 || sim_rc=$?
     if [ "$sim_rc" = 0 ] && grep -q "^PASS" "$log"; then
       echo "seed $seed: $(grep -m1 '^PASS' "$log")"
     else

@@ -3,9 +3,10 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_collar
-jobs=${JOBS:-2}
 seed=${SEED:-1}
 status=0
 # BENCHES names the benches to run, by default all of them
@@ -27,20 +28,14 @@ collar_sources=(
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The
 # benches run in seconds, so their C++ compiles unoptimised.
-# From the tree root on relative paths, one compile per file, and stopped at the first error
-# (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
-# copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 run() {
   local top=$1
   shift
   [[ " $benches " == *" $top "* ]] || return 0
   local dir=$out/$top
-  mkdir -p "$dir"
-  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module "$top" \
-    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 +define+AMB_FAIL_FAST \
-    -Mdir "$dir/obj" -o tb -F rtl/pkg/pkg.f "${@#"$root"/}") >"$dir/build.log" 2>&1; then
-    echo "FAIL $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+  if ! amb_unit_build "$dir" "$top" -O0 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -F rtl/pkg/pkg.f "$@"; then
+    echo "FAIL $top: $amb_unit_error"
     status=1
     return
   fi

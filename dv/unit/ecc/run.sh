@@ -3,9 +3,10 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_ecc
-jobs=${JOBS:-2}
 status=0
 
 sources=(
@@ -17,16 +18,11 @@ sources=(
 for config in "16 2 1" "32 2 2" "64 2 3" "128 2 4"; do
   read -r width lanes seed <<<"$config"
   dir="$out/d${width}_l${lanes}"
-  mkdir -p "$dir"
   # The bench is not held to the RTL lint rules, so its warnings stay in the build log.
-  # From the tree root on relative paths, one compile per file: make mutants then builds the same
-  # C++ in its copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
-  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --top-module tb_amb_ecc \
-    -GWIDTH="$width" -GLANES="$lanes" -GSEED="$seed" "${sources[@]#"$root"/}" \
-    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 \
-    --build-jobs "$jobs" -Mdir "$dir/obj" -o tb) >"$dir/build.log" 2>&1; then
-    echo "FAIL ecc unit d$width lanes $lanes: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+  if ! amb_unit_build "$dir" tb_amb_ecc -O0 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique \
+    -GWIDTH="$width" -GLANES="$lanes" -GSEED="$seed" "${sources[@]}"; then
+    echo "FAIL ecc unit d$width lanes $lanes: $amb_unit_error"
     status=1
     [ -n "${FAIL_FAST:-}" ] && break
     continue

@@ -3,9 +3,10 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_ecc_report
-jobs=${JOBS:-2}
 status=0
 
 report_sources=(-F "$rtl/pkg/pkg.f" "$rtl/collar/amb_ecc_report.sv" "$here/tb_amb_ecc_report.sv")
@@ -16,18 +17,13 @@ collar_sources=(
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The
 # benches run in seconds, so their C++ compiles unoptimised.
-# From the tree root on relative paths, one compile per file: make mutants then builds the same
-# C++ in its copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 run() {
   local top=$1 shape=$2 seed=$3
   shift 3
   local dir="$out/${top}_s${shape}"
-  mkdir -p "$dir"
-  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --top-module "$top" -GSHAPE_SEL="$shape" "${@#"$root"/}" \
-    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 \
-    --build-jobs "$jobs" -Mdir "$dir/obj" -o tb) >"$dir/build.log" 2>&1; then
-    echo "FAIL $top shape $shape: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+  if ! amb_unit_build "$dir" "$top" -O0 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -GSHAPE_SEL="$shape" "$@"; then
+    echo "FAIL $top shape $shape: $amb_unit_error"
     status=1
     return
   fi

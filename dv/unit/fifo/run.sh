@@ -3,23 +3,19 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 out=${BUILD_DIR:-$root/build}/unit_fifo
 status=0
 # Each line: collars, depth, seed
 for config in "16 64 1" "64 64 2" "1 64 3" "5 8 4"; do
   read -r collars depth seed <<<"$config"
   dir="$out/n${collars}_d${depth}"
-  mkdir -p "$dir"
   # The testbench forces the overflow count, which Verilator reports as a second driver. Each
   # configuration runs in seconds, so its C++ compiles unoptimised.
-  # From the tree root on relative paths, one compile per file, and stopped at the first error
-  # (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
-  # copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
-  if ! (cd "$root" && verilator --binary --timing --assert -Wno-MULTIDRIVEN --top-module tb_amb_fail_fifo \
-    -GNUM_COLLARS="$collars" -GDEPTH="$depth" -GSEED="$seed" -F dv/unit/fifo/fifo.f \
-    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 +define+AMB_FAIL_FAST \
-    --build-jobs 2 -Mdir "$dir/obj" -o tb) >"$dir/build.log" 2>&1; then
-    echo "FAIL fifo unit $collars collars depth $depth: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+  if ! amb_unit_build "$dir" tb_amb_fail_fifo -O0 -Wno-MULTIDRIVEN \
+    -GNUM_COLLARS="$collars" -GDEPTH="$depth" -GSEED="$seed" -F dv/unit/fifo/fifo.f; then
+    echo "FAIL fifo unit $collars collars depth $depth: $amb_unit_error"
     status=1
     [ -n "${FAIL_FAST:-}" ] && break
     continue

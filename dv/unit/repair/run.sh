@@ -3,9 +3,10 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_repair
-jobs=${JOBS:-2}
 seed=${SEED:-1}
 builds=${REPAIR_BUILDS:-"0 3 4"}
 status=0
@@ -19,17 +20,11 @@ sources=(
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The C++
 # compile takes nearly all of the bench's time, so it is unoptimised.
-# From the tree root on relative paths, one compile per file, and stopped at the first error
-# (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
-# copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 for build in $builds; do
   dir=$out/build$build
-  mkdir -p "$dir"
-  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module tb_amb_repair \
-    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 +define+AMB_FAIL_FAST \
-    -GBUILD="$build" -Mdir "$dir/obj" -o tb "${sources[@]#"$root"/}") >"$dir/build.log" 2>&1; then
-    echo "FAIL tb_amb_repair build $build: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+  if ! amb_unit_build "$dir" tb_amb_repair -O0 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -GBUILD="$build" "${sources[@]}"; then
+    echo "FAIL tb_amb_repair build $build: $amb_unit_error"
     status=1
     [ -n "${FAIL_FAST:-}" ] && break
     continue

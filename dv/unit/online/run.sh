@@ -3,12 +3,15 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_online
-jobs=${JOBS:-2}
 seed=${SEED:-1}
-# BENCHES names the benches to run, by default both
+# BENCHES names the benches to run, by default both. HARNESSES names the port shapes that
+# tb_amb_online builds, by default all eight, for example HARNESSES="dual1 ecc_sp".
 benches=${BENCHES:-tb_amb_online tb_amb_online_ctrl}
+harness_names=(sp1 sp2 dual1 dual2 ecc_sp ecc_dual ecc_whole ecc_whole2)
 status=0
 
 port_sources=(
@@ -21,22 +24,36 @@ port_sources=(
 )
 ctrl_sources=("$rtl/hub/amb_online.sv" "$here/tb_amb_online_ctrl.sv")
 
+# HARNESS MASK
+# Without HARNESSES the parameter keeps its default, so that make test and the mutant runner
+# build the same C++.
+if [ -n "${HARNESSES:-}" ]; then
+  mask=0
+  for name in $HARNESSES; do
+    bit=-1
+    for i in "${!harness_names[@]}"; do
+      [ "${harness_names[$i]}" = "$name" ] && bit=$i
+    done
+    if [ "$bit" -lt 0 ]; then
+      echo "FAIL HARNESSES: no harness '$name' (one of ${harness_names[*]})"
+      exit 1
+    fi
+    mask=$((mask | (1 << bit)))
+  done
+  port_sources=(-GHARNESS_MASK="$mask" "${port_sources[@]}")
+  echo "tb_amb_online harnesses: $HARNESSES"
+fi
+
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The
 # benches run in seconds, so their C++ compiles unoptimised.
-# From the tree root on relative paths, one compile per file, and stopped at the first error
-# (AMB_FAIL_FAST, which a passing run never reaches): make mutants then builds the same C++ in its
-# copy of the tree and takes what a mutant leaves unchanged from the compiler cache.
 run() {
   local top=$1
   shift
   [[ " $benches " == *" $top "* ]] || return 0
   local dir=$out/$top
-  mkdir -p "$dir"
-  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --build-jobs "$jobs" --top-module "$top" \
-    -MAKEFLAGS OPT_FAST=-O0 --output-groups 0 +define+AMB_FAIL_FAST \
-    -Mdir "$dir/obj" -o tb -F rtl/pkg/pkg.f "${@#"$root"/}") >"$dir/build.log" 2>&1; then
-    echo "FAIL $top: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+  if ! amb_unit_build "$dir" "$top" -O0 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -F rtl/pkg/pkg.f "$@"; then
+    echo "FAIL $top: $amb_unit_error"
     status=1
     return
   fi

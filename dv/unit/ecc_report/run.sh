@@ -7,6 +7,9 @@ root=$(cd "$here/../../.." && pwd)
 . "$root/dv/lib.sh"
 rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_ecc_report
+# BENCHES names the benches to run and COLLAR_SHAPES the shapes of the collar bench, by default all
+benches=${BENCHES:-tb_amb_ecc_report tb_amb_ecc_collar}
+collar_shapes=${COLLAR_SHAPES:-0 1 2}
 status=0
 
 report_sources=(-F "$rtl/pkg/pkg.f" "$rtl/collar/amb_ecc_report.sv" "$here/tb_amb_ecc_report.sv")
@@ -20,6 +23,7 @@ collar_sources=(
 run() {
   local top=$1 shape=$2 seed=$3
   shift 3
+  [[ " $benches " == *" $top "* ]] || return 0
   local dir="$out/${top}_s${shape}"
   if ! amb_unit_build "$dir" "$top" -O0 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -GSHAPE_SEL="$shape" "$@"; then
@@ -44,7 +48,7 @@ for config in "0 1" "1 2" "2 3"; do
   run tb_amb_ecc_report "$shape" "$seed" -GSEED="$seed" "${report_sources[@]}"
   [ -n "${FAIL_FAST:-}" ] && [ $status -ne 0 ] && exit $status
 done
-for shape in 0 1 2; do
+for shape in $collar_shapes; do
   run tb_amb_ecc_collar "$shape" 1 "${collar_sources[@]}"
   [ -n "${FAIL_FAST:-}" ] && [ $status -ne 0 ] && exit $status
 done

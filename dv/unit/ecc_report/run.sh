@@ -7,9 +7,8 @@ root=$(cd "$here/../../.." && pwd)
 . "$root/dv/lib.sh"
 rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_ecc_report
-# BENCHES names the benches to run and COLLAR_SHAPES the shapes of the collar bench, by default all
+# BENCHES names the benches to run, by default both
 benches=${BENCHES:-tb_amb_ecc_report tb_amb_ecc_collar}
-collar_shapes=${COLLAR_SHAPES:-0 1 2}
 status=0
 
 report_sources=(-F "$rtl/pkg/pkg.f" "$rtl/collar/amb_ecc_report.sv" "$here/tb_amb_ecc_report.sv")
@@ -48,7 +47,7 @@ for config in "0 1" "1 2" "2 3"; do
   run tb_amb_ecc_report "$shape" "$seed" -GSEED="$seed" "${report_sources[@]}"
   [ -n "${FAIL_FAST:-}" ] && [ $status -ne 0 ] && exit $status
 done
-for shape in $collar_shapes; do
+for shape in 0 1 2; do
   run tb_amb_ecc_collar "$shape" 1 "${collar_sources[@]}"
   [ -n "${FAIL_FAST:-}" ] && [ $status -ne 0 ] && exit $status
 done

@@ -25,10 +25,11 @@ MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-1800}
 mkdir -p "$out"
 
 # MUTANT BUILDS
-# A mutant's bench is built exactly as make test builds it: the unit scripts run Verilator from
-# the tree root on relative paths and compile each generated file on its own, so the copy's C++
-# equals make test's wherever the mutated line does not act, and those files come from the
-# compiler cache that make test filled in this build folder. A flag of its own here (a define,
+# A mutant's bench is built exactly as make test builds it: the unit scripts build through
+# amb_unit_build of dv/lib.sh, which runs Verilator from the tree root on relative paths and
+# compiles each generated file on its own, so the copy's C++ equals make test's wherever the
+# mutated line does not act, and those files come from the compiler cache that make test filled
+# in this build folder. A flag of its own here (a define,
 # another optimisation level or grouping) would change every file and miss the cache.
 command -v verilator >/dev/null 2>&1 || {
   echo "FAIL verilator not found"

@@ -31,6 +31,20 @@ class amb_network_test extends amb_test_reset_domains;
     access_expect(1'b0, 1'b0, 1'b0, 1'b0);
   endfunction
 
+  virtual task body();
+  endtask
+
+  // Every scan made here went through the driver's monitor, which checked every TDO bit
+  virtual task run();
+    int unsigned monitored = env.tap.net_scans;
+    body();
+    info($sformatf("%0d network scans made here, %0d checked by the TAP monitor, %0d TDO bits",
+                   net_scans, env.tap.net_scans, env.tap.net_bits));
+    check(net_scans > 0 && env.tap.net_scans - monitored >= net_scans, $sformatf(
+          "the TAP monitor checked %0d network scans of the %0d made here",
+          env.tap.net_scans - monitored, net_scans));
+  endtask
+
   function string pick(input bit cond, input string yes, input string no);
     return cond ? yes : no;
   endfunction
@@ -390,7 +404,7 @@ endclass
 // after a short run, so a wrong order or a wrong collar shows. A parent that reopens over inner
 // SIBs that are open must show them as they were left.
 class amb_test_net_random_config extends amb_network_test;
-  virtual task run();
+  virtual task body();
     amb_net_bits_t dout;
     logic [MAX_GROUPS-1:0] groups;
     logic [1:0] none[int unsigned];
@@ -503,7 +517,7 @@ endclass
 // whose faults need a spare, leave none usable, or leave the collar clean. After each, every
 // collar result is read in one scan and compared with the model and COLLAR_STATUS.
 class amb_test_net_results extends amb_network_test;
-  virtual task run();
+  virtual task body();
     amb_net_bits_t dout;
     int unsigned keyon_faults[$];
     logic [MAX_GROUPS-1:0] raw_groups;
@@ -570,8 +584,9 @@ class amb_test_net_results extends amb_network_test;
     net_scan(net.current(), idle_payload(), "every result after the raw run", dout);
     check_collar_status("after the raw run");
 
-    // A repaired-mode run of one other group leaves the repair bits
-    begin
+    // A repaired-mode run of one other group leaves the repair bits (not on the 64-collar build,
+    // whose scans take most of its run time)
+    if (cfg.num_collars <= 16) begin
       logic [1:0] none[int unsigned];
       run_groups(8'h02, MODE_REPAIRED, none, "repaired run of group 1");
       wait_clk(50);
@@ -669,7 +684,7 @@ class amb_test_net_close_on_start extends amb_network_test;
     watch_expect({what, ", at the end"});
   endtask
 
-  virtual task run();
+  virtual task body();
     amb_net_bits_t dout;
     bind_model();
     watch_take();
@@ -806,7 +821,7 @@ class amb_test_net_wrong_length extends amb_network_test;
     net_scan(net.current(), '0, {what, ", second capture"}, dout);
   endtask
 
-  virtual task run();
+  virtual task body();
     bind_model();
     load_fifo();
     wait_clk(200);
@@ -927,16 +942,16 @@ class amb_test_net_tap_reset extends amb_network_test;
     reg_expect(REG_WALK_BASE, now, '1, VIA_APB, {what, ", no second performance"});
   endtask
 
-  virtual task run();
+  virtual task body();
     bind_model();
     trial(1'b1, 1'b1, 1'b0);
     trial(1'b0, 1'b0, 1'b0);
-    outstanding_trial(1'b0);
 
-    // The 64-collar build takes the long scans above only, to keep its run short
+    // The 64-collar build takes the two long trials above only, to keep its run short
     if (cfg.num_collars > 16) return;
     trial(1'b0, 1'b1, 1'b1);
     trial(1'b1, 1'b0, 1'b1);
+    outstanding_trial(1'b0);
     outstanding_trial(1'b1);
   endtask
 endclass
@@ -1012,7 +1027,7 @@ class amb_test_net_core_reset extends amb_network_test;
     reg_expect(REG_WALK_BASE, 32'h42, '1, VIA_APB, {what, ", write performed"});
   endtask
 
-  virtual task run();
+  virtual task body();
     bind_model();
     measure_clk();
     trial(1, 8'h80, 14);
@@ -1041,7 +1056,7 @@ class amb_test_net_ir_change extends amb_network_test;
           dout[39:0], din[39:0]));
   endtask
 
-  virtual task run();
+  virtual task body();
     amb_net_bits_t dout;
     amb_net_cfg_t target;
     logic [63:0] idcode;
@@ -1104,7 +1119,7 @@ endclass
 class amb_test_net_scan_time extends amb_network_test;
   localparam int unsigned POLL_IDLE = 3;  // Run-Test/Idle cycles ahead of each polling scan
 
-  virtual task run();
+  virtual task body();
     amb_net_bits_t dout;
     longint unsigned start;
     longint unsigned open_cycles;

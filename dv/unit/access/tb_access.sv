@@ -2018,6 +2018,7 @@ module tb_access
     int starts_before;
     int rejects_before;
     int full;
+    logic unused;
     $display("-- access network");
     full = 3 + int'(NumBanks) + 5 * int'(NumCollars);
 
@@ -2178,6 +2179,22 @@ module tb_access
     check(value[3:0] == 4'b0001 && value[CapRdata+:32] == IdValue, $sformatf(
           "read of the closing scan: capture %h data %h", value[3:0], value[CapRdata+:32]));
     check(tap_started.size() == started_before + 1, "read of the closing scan performed once");
+
+    // A scan with no shift after a capture with ready 1 updates the captured word, a rejected start
+    tap_scan(1'b1, 1'b0, REG_ID, '0, value);
+    tap_idle(10);
+    started_before = tap_started.size();
+    rejects_before = model_rejects;
+    tap_step(1'b1, 1'b0, unused);
+    tap_step(1'b0, 1'b0, unused);
+    tap_step(1'b1, 1'b0, unused);
+    tap_step(1'b1, 1'b0, unused);
+    tap_step(1'b0, 1'b0, unused);
+    check(model_rejects == rejects_before + 1, "model: the captured word is a rejected start");
+    tap_poll(value);
+    check(value[3:0] == 4'b0110, $sformatf("capture after a scan with no shift %h", value[3:0]));
+    tap_idle(10);
+    check(tap_started.size() == started_before, "no access from a scan with no shift");
     apb_write(REG_HAMMER_COUNT, hammer);
   endtask
 

@@ -547,18 +547,102 @@ test`` now stops at its first error. The slow code keeps gcc's default ``-O0`` w
 ``OPT_SLOW`` flag, so that its precompiled header is a cache entry apart from the fast one: gcc
 writes a different header on every compile, and files built against the other one would miss. A
 line that adds or removes a variable still changes the header, and the whole bench then compiles
-again. ``dv/mutants/benches.txt`` gives a row settings of its bench script that pick the bench,
-build or seed that kills it, and a row with an equivalence proof runs only those settings, because
-the proof decides it (m42 runs one seed of build 0, where its proof is). Every other row's cheapest
-kill is the first configuration of its own bench, which the bench script runs first, so the test
-column is as drawn. On an 8-core machine that other jobs kept loaded, two cores each (``taskset``,
-``JOBS=2``), after the unit benches of ``make test`` in the same build folder, ``make mutants``
-gave 40 passed and 0 failed in 1,376 s and 2,096 CPU seconds, with 77% of the compiles from the
-cache, where the runner before this change took 2,309 s and 2,661 CPU seconds. The unit benches
-themselves took 1,378 CPU seconds instead of 1,266, because a bench compiled file by file costs
-about a tenth more. The six equivalence proofs take about 600 of the stage's CPU seconds (m16,
-m23, m28 and m42 about two minutes each), and Verilator's own run, which no cache serves, is most
-of what remains of a row.
+again. The ten unit bench scripts build through one function, ``amb_unit_build`` in
+``dv/lib.sh``, which holds this Verilator call, so no script can drift from it. Each script adds
+only its own warnings, X handling, parameters and sources. Before the move, the generated
+``.cpp`` and ``.h`` files of all 29 configurations of the ten benches were compared with those of
+the old scripts and were identical, except the bira bench's, which now defines ``AMB_FAIL_FAST``
+like the others (its harness already tested the define), and the fifo bench built with the old
+scripts and then the new ones into one cache took 39 of 39 files from it.
+
+``dv/mutants/benches.txt`` gives a row settings of its bench script that pick the bench, build,
+seed or harness that kills it. The runner runs those settings first and the whole test when they
+do not kill. A row with an equivalence proof runs only its settings, because the proof decides it
+(m42 runs one seed of build 0, where its proof is, and m28, m40, m44 and m49 run the online
+controller bench, which builds in seconds, instead of the port harnesses). The online bench script
+takes ``HARNESSES`` (``sp1``, ``sp2``, ``dual1``, ``dual2``, ``ecc_sp``, ``ecc_dual``, ``ecc_whole``,
+``ecc_whole2``), which builds ``tb_amb_online`` with only those port shapes, and the ECC report
+bench script takes ``BENCHES``. Every online row and m51 were paired by applying each row to a
+copy the way the runner does and trying the shapes cheapest first, keeping the first whose own
+failure report killed it:
+
+========  =====================================  ===================  ==================
+Rows      Setting                                CPU s before         CPU s after
+========  =====================================  ===================  ==================
+m29       ``HARNESSES=sp1``                      87                   21
+m30       ``HARNESSES=sp1``                      99                   7
+m41       ``HARNESSES=sp1``                      233                  7
+m45-m48   ``HARNESSES=ecc_whole``                253, 284, 134, 127   56, 56, 35, 31
+m28, m40  ``BENCHES=tb_amb_online_ctrl`` (eqy)   141, 139             0, 0
+m51       ``BENCHES=tb_amb_ecc_collar``          23                   3
+========  =====================================  ===================  ==================
+
+These are the CPU seconds of each row's bench run, after ``make test``'s own run of the bench in
+the same build folder, on a machine that other jobs kept loaded. The eleven online and m51 rows,
+with the runner's verdict self-test and four eqy proofs, took 1,767 CPU seconds before the
+pairing and 517 after, 11 passed and 0 failed both times, every kill from the setting alone.
+Later rows of one shape take the earlier row's unchanged files from the cache. m51 sits in the
+collar, which the ECC record bench never builds, so its three record builds were wasted. The
+harness names in ``dv/unit/online/run.sh`` must follow the order of the harness mask in
+``tb_amb_online.sv``, and nothing checks that. The same split of the collar port bench (m21, m38
+and m39, 31, 27 and 93 CPU seconds each) was estimated at 60 to 80 CPU seconds and not made.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A proof counts only if it would fail on a real difference. Every recipe lets eqy form its own
+partitions at matched nets, with no group, and leaves a net unmatched only with a reason written
+in the recipe. eqy's ``sat`` strategy runs ``sat -tempinduct -set-init-undef -set-def-formal``,
+and once a partition holds a flop of the gate those two options contradict each other, so the
+base case from the initial state is never checked. sat then passes a partition on the induction
+step alone and reports a real difference behind a flop as "equivalence unknown". Every recipe
+therefore runs an ``sby`` strategy (smtbmc with yices, depth stated in the recipe) after sat for
+whatever sat leaves open, which checks the base case and reports "partitions not equivalent" with
+a counterexample. No partition of these recipes holds a flop behind another flop, except m28's
+``wr_first_q``, which needs depth 3.
+
+Each recipe was run as the runner runs it, on the mutant and on a planted difference that passes
+through a register of the mutated module. The planted differences are deliberate test bugs,
+applied to scratch copies only:
+
+* m23, ``amb_bira_alloc`` at its default shape: ``amb_bira_alloc.sv:491``,
+  ``col_count_q <= init_col_count;`` to ``col_count_q <= init_col_count ^ count_t'(1);`` (register
+  ``col_count_q``), not equivalent by sby at step 1.
+* m28, ``amb_collar_port`` at collar 15 of the default build: ``amb_transparent.sv:337``,
+  ``wr_wait_q <= wr_want && !wr_accept;`` to ``wr_wait_q <= wr_want;`` (register ``wr_wait_q``, one
+  of the unmatched nets), and ``amb_transparent.sv:382``, ``save_q <= save_d;`` to
+  ``save_q <= save_d ^ DataW'(1);`` (register ``save_q``), each not equivalent by sby.
+* m34, the decoders of the four lane widths with registered outputs (``m34_top.sv``):
+  ``m34_top.sv:131``, ``data16 <= data16_d;`` to ``data16 <= data16_d ^ 32'd1;`` (register
+  ``data16``), not equivalent by sby at step 1.
+* m40, ``amb_transparent`` at collar 4 of the default build: ``amb_transparent.sv:382``, the same
+  ``save_q`` plant, not equivalent by sby.
+* m42, ``amb_apb_command`` at the default build: ``amb_apb_command.sv:408``,
+  ``write_data <= merged;`` to ``write_data <= merged ^ 32'd1;`` (register ``write_data``), not
+  equivalent by sby.
+
+Every mutant was proved (DONE PASS), and every planted difference failed the proof (DONE FAIL),
+where sat alone had left it unknown. The m42 plant is the case that the old grouped recipe of
+another row had passed. The decoder of m34 has no register, so its recipe reads a wrapper that
+registers every decoder output, and the gate side reads its own copy of the wrapper. A second
+plant inside the decoder (an XOR of a syndrome row turned into XNOR) failed too, at the partition
+before those registers. m28 reads its port without ``opt_merge``, which otherwise gives both
+readies one term, and then the read ready reads the write ready's output bit, which eqy cuts. m28
+leaves 11 nets unmatched, from ``running_q`` to the read order hold, because the mutant raises the
+hold in reset and the read ready is low then only because ``running_q`` is.
+
+The proofs now take more CPU time, because eqy's own partitions are smaller than the old groups:
+m23 about 13 seconds, m34 about 165, m40 about 26, m28 about 190 and m42 about 550 (about 2 minutes
+before, because the old group settled it in one SAT call).
+
+m16 (the reset value of the engine's ``cur_valid_q``, 0 to 1) is waived in
+``dv/mutants/waivers.txt``. The value lasts only until the first start or abort clears it, and
+until then ``busy_q``, ``stall_q``, ``addr_valid_q`` and ``cur_q`` keep every reader inactive, so no
+test can see it. eqy cannot prove it without grouping nets. At the engine, ``busy_q`` is also the
+``busy`` output, which eqy cuts into a free input even when it is left unmatched. At the collar,
+where ``busy`` is internal, the clearing term is shared with the address generator's flush, which
+eqy then cuts as well, and that run was stopped after 18 minutes with partitions failing through
+it. The old recipe proved m16 only with a group of 23 control nets and the address generator.
 
 In the two-core ``.ci/run`` (``taskset -c 0,1``, ``JOBS=2``, no other process on those cores),
 ``make mutants`` gave 40 passed and 0 failed in 942 s and 1,815 CPU seconds, after ``make test`` in

@@ -285,9 +285,9 @@ weakness of the design, with its reason. No test fails. In short:
   and amb_scrub is not built), and collar 1 on the release sources.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
-- The scrub data proofs are bounded at depth 10 with each lane's data all zeros or all ones, the
-  whole-word scrub cover bins are excluded on the default build, and the older eqy recipes group
-  the whole design, which may hide a difference behind a register in m42's proof.
+- The scrub data proofs are bounded at depth 10 with each lane's data all zeros or all ones, and
+  the whole-word scrub cover bins are excluded on the default build. m16 is waived, because eqy
+  cannot prove it without grouping nets.
 - The whole 64-collar build has not been synthesized.
 - On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests
   see part of a pass. Build 1 runs no top-level repair or online test. No functional, online or

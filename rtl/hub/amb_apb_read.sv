@@ -34,7 +34,7 @@ module amb_apb_read
     input logic [INT_W-1:0] int_enable_data,
     input logic [ERR_W-1:0] err_set,
     input logic [ERR_W-1:0] err_clear,
-    output logic [TAP_STATUS_W-1:0] status_word,
+    output logic [NET_STATUS_W-1:0] status_word,
     output logic irq,
     // Scheduler
     output logic [STORE_IDX_W-1:0] prog_rd_idx,

@@ -29,7 +29,7 @@ module amb_apb_regs
     output logic tap_done,
     output logic [31:0] tap_rdata,
     output logic tap_error,
-    output logic [TAP_STATUS_W-1:0] status_word,
+    output logic [NET_STATUS_W-1:0] status_word,
     // Scheduler
     output amb_run_cfg_t run_cfg,
     output logic cmd_run,

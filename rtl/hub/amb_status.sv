@@ -33,7 +33,7 @@ module amb_status
     output logic            [       INT_W-1:0] int_status,
     output logic            [       INT_W-1:0] int_enable,
     output logic            [       ERR_W-1:0] err_status,
-    output logic            [TAP_STATUS_W-1:0] status_word,
+    output logic            [NET_STATUS_W-1:0] status_word,
     output logic                               irq
 );
 
@@ -116,7 +116,7 @@ module amb_status
       status_word <= '0;
       status_word[15:0] <= status;
       status_word[16+:INT_W] <= int_status;
-      status_word[TAP_STATUS_W-1] <= core_alive;
+      status_word[NET_STATUS_W-1] <= core_alive;
     end
   end
 

@@ -814,12 +814,8 @@ package amb_pkg;
   // TAP
   localparam int unsigned IR_W = 4;
   localparam logic [IR_W-1:0] IR_IDCODE = 4'b0010;
-  localparam logic [IR_W-1:0] IR_REG_ACCESS = 4'b1000;
-  localparam logic [IR_W-1:0] IR_STATUS = 4'b1001;
   localparam logic [IR_W-1:0] IR_BYPASS = 4'b1111;
   localparam logic [IR_W-1:0] IR_NETWORK = 4'b1010;
-  localparam int unsigned TAP_ACCESS_W = 50;  // {wdata[31:0], addr[15:0], write, start}
-  localparam int unsigned TAP_STATUS_W = 32;
 
   // ACCESS NETWORK
   // REG_ACCESS behind the access SIB: {wdata[31:0], addr[15:0], write, key[7:0], start} shifted

@@ -357,11 +357,12 @@ Power-up repair                 at most 4,096 cycles                        701-
 Redundancy                      97% of allocator-repairable maps            stored fault vectors, must-repair during the test, coverage check
 ECC read path                   macro to decoder register in one cycle      decoder in front of one new register, ``make synth`` path check at the slow corner
 TAP path hop                    flop, multiplexer, flop within 20 ns        SIB bit on the TDO side of its segment, on-path flags latched at Capture-DR
-Access network flops            22 per collar, about 1,600 on 64 collars    table below, ``make synth`` of the hub on builds 0 and 4
+Access network flops            24 per collar, 1,661 on 64 collars          table below, ``make synth`` of the hub on builds 0 and 4
 ==============================  ==========================================  ======================================================
 
-Access network flops on TCK. A result TDR uses its collar SIB's flag. The TAP controller and the
-TCK side of the bridge come on top of these and do not change with the collar count.
+Access network flops on TCK, as written in the RTL. Every SIB and every TDR has its own on-path
+flag. The TAP controller and the TCK side of the bridge come on top of these and do not change
+with the collar count.
 
 =====================================  =========  =======  =======
 Flops                                  Each       Build 0  Build 4
@@ -371,9 +372,9 @@ Result TDR                             4          64       256
 Result synchronizer, two stages        8          128      512
 Result agreement, previous and taken   8          128      512
 Root and bank SIBs                     2          10       22
-On-path flags, SIBs and two TDRs       1          23       77
+On-path flags, SIBs and TDRs           1          39       141
 REG_ACCESS and STATUS shift flops      58 + 32    90       90
-Total                                             475      1,597
+Total                                             491      1,661
 =====================================  =========  =======  =======
 
 Key-on schedule of the default build. The group widths are 152, 132, 74, 114, 97, 98, 96 and 64

@@ -349,7 +349,7 @@ interface specification.
        flops, the bank and root SIBs, the on-path flags and the separate REG_ACCESS and STATUS
        shift flops.
      - low
-     - Restated as 22 flops per collar and about 1,600 on the 64-collar build, itemized in the
-       architecture's budgets.
+     - Restated as 24 flops per collar and 1,661 on the 64-collar build (491 on the default
+       build), itemized in the architecture's budgets.
      - ``make synth BUILD=0`` and ``BUILD=4`` with ``SYNTH_UNIT=hub``, TCK-domain flop count
        recorded

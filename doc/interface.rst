@@ -947,8 +947,8 @@ Path rules
   because the flag and never the SIB's update flop gates the start, the key check and the payload.
 * A SIB inside a closed segment keeps its update flop, so reopening the parent brings the inner
   configuration back as it was left.
-* A scan under any other instruction latches every flag at 0 and leaves the network as it is, so
-  the next NETWORK scan has the path that the last one left.
+* A scan under any other instruction neither captures, shifts nor updates any element, so the
+  next NETWORK scan has the path that the last one left and latches its flags anew.
 
 A scan of ``S`` shifts on a path of ``L`` bits leaves scan bit ``p`` with the bit shifted in at
 shift ``p - L + S`` (shifts counted from 0) when ``p >= L - S``, and with the bit captured at scan

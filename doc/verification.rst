@@ -130,7 +130,7 @@ Top-level tests, by area (build in brackets where it is not the default):
 ===============================================  =========================================================================================================================
 Test                                             What it checks
 ===============================================  =========================================================================================================================
-``idcode_bypass`` (builds 0, 1)                  IR capture, IDCODE after reset and after Test-Logic-Reset, BYPASS, STATUS register
+``idcode_bypass`` (builds 0, 1)                  IR capture, IDCODE after reset and after Test-Logic-Reset, BYPASS and the freed codes, STATUS through the network
 ``reg_reset`` (builds 0, 1)                      every register's reset value and access type, unmapped addresses
 ``reg_access`` (build 1)                         read-write bits, partial strobes, value checks, W1C, write-only reads, TAP errors
 ``shadow_run`` (build 1)                         writes during a run reach only the shadows, the next RUN takes them
@@ -230,6 +230,14 @@ Test                                             What it checks
 ``tap_reset_taken`` (build 1)                    trst_n after the core took a TAP POP or write held behind an APB window read: performed once, lost alone, APB wait at most 3 more
 ``tap_shift_reset`` (build 1)                    trst_n 0 to 49 bits into the shift of a capture: shifted bits are the captured word, word lost unreported, tdo_en low
 ``tap_reset_both_taken`` (build 1)               trst_n and rst_n together in every order after the core took a TAP POP or write: nothing reported or performed after
+``net_random_config`` (builds 0, 1, 4)           random SIB configurations over many scans, bank and collar SIBs opened and closed under open and closed parents, inner configurations back when a parent reopens, every TDO bit against the model
+``net_results`` (builds 0, 4)                    a key-on test and RUNs with faults in several collars, then every collar result read in one scan, against the model and COLLAR_STATUS over the APB
+``net_close_on_start``                           a read and a write started in the scan that closes the access SIB, performed once, polled after reopening (ready 1, lost 0), the reopening and opening scans start nothing (DR-30)
+``net_wrong_length``                             scans one and two bits short and long with the access SIB open and start set with the key, and Test-Logic-Reset from mid Shift-DR: nothing performed (APB side watched), rejected or cleared as stated (DR-29)
+``net_tap_reset`` (builds 0, 4)                  trst_n and Test-Logic-Reset in Shift-DR with segments open, then the 3-bit first scan, with accesses outstanding
+``net_core_reset``                               a core reset with the collar segment open and nonzero results, captures in the first scans after it (old or 0 inside the window, 0 after), and a start in the first scan that reaches REG_ACCESS (DR-31)
+``net_ir_change``                                IDCODE, BYPASS and the freed codes 1000 and 1001 (BYPASS) between NETWORK scans with segments open, the network kept
+``net_scan_time`` (build 0, regress 4)             TCK cycles to read every collar result in one network scan and by one REG_ACCESS read per collar, against the specification's figures
 ===============================================  =========================================================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:
@@ -237,7 +245,7 @@ Unit testbenches, each run by its own script and by ``make test``:
 =======================  ========================================================================================
 Bench                    What it checks
 =======================  ========================================================================================
-``tb_access``            register file, APB and TAP paths, command path, resets of each domain, the TAP lost report under resets of both domains (Capture-DR, 2 and 3 edges apart, together), trst_n swept around the core's start of a POP or write, a core reset while an answer crosses into TCK, the ECC registers (threshold strobes, capture and injection targets and their refusals, pulse timing before a window read, valid bits, interrupt bits 6 and 7, SHAPE1 ECC field), against stubs
+``tb_access``            register file, APB and TAP paths, command path, resets of each domain, the TAP lost report under resets of both domains (Capture-DR, 2 and 3 edges apart, together), trst_n swept around the core's start of a POP or write, a core reset while an answer crosses into TCK, the ECC registers (threshold strobes, capture and injection targets and their refusals, pulse timing before a window read, valid bits, interrupt bits 6 and 7, SHAPE1 ECC field), and the access network through its own model of every SIB (segment lengths, every collar result in one scan and a change at the fifth TCK edge, inner SIBs under a closed parent, wrong keys, a start in the scan that closes the access SIB, scans one and two bits short and long, Test-Logic-Reset from Shift-DR, a scan with no shift after ready), against stubs
 ``tb_amb_scheduler``     first fit, budget, one start and one retire per cycle, timeout with stalls, abort, key-on
 ``amb_engine_tb``        every address order and mode on every shape, raw and repaired, turnaround, stall and rerun
 ``tb_amb_collar_port``   functional and test mux, SP and 1R1W, latency 1 and 2, byte enables, scramble, compare
@@ -305,6 +313,10 @@ build 0: ``tap_reset_started``               it runs in CI on build 1 with the s
                                              ``fuse_load_applied`` and ``fuse_program_roundtrip`` (build 3)
 ``tb_amb_scheduler`` configuration 98        it is configuration 99 with four link stages instead of one, and the same
                                              cases run in CI on configuration 99 and on the default build
+build 4: ``net_scan_time``                   the test runs on the default build in CI, and build 4 keeps
+                                             ``net_random_config``, ``net_results`` and ``net_tap_reset``; its run
+                                             takes about 180 CPU seconds and gives the 64-collar scan time, which
+                                             is a figure of the specification and no target of the requirements
 ===========================================  ===========================================================================
 
 Each testbench build and each unit bench is compiled with one make job, so that Verilator writes
@@ -367,7 +379,7 @@ branches that the other tests leave unhit on the default build, and ``cover.list
    * - TAP
      - ``amb_tap_state_cg.state_cp``, ``amb_tap_instruction_cg.instruction_cp``
      - every controller state, Pause and Exit2 included, and every instruction at Update-IR
-       (IDCODE, REG_ACCESS, STATUS, BYPASS, an unused code)
+       (IDCODE, NETWORK, BYPASS, the freed codes 1000 and 1001, another unused code)
    * -
      - ``amb_tap_capture_cg.ready_cp``, ``amb_tap_capture_cg.error_cp``,
        ``amb_tap_capture_cg.rejected_cp``, ``amb_tap_capture_cg.lost_cp``,
@@ -459,6 +471,19 @@ branches that the other tests leave unhit on the default build, and ``cover.list
        uncorrectable lane or a write, excluded on the default build, which has none), a corrected
        response inserted, already queued, for the word being scrubbed and dropped, and a demand
        word after a patrol word and a patrol word after a demand word
+   * - Access network
+     - ``amb_net_sib_cg.sib_cp``, ``amb_net_sib_cg.action_cp``, ``amb_net_sib_cg.sib_cross``
+     - every SIB of the default build (collar, status and access SIB, banks 0 and 1, collars 0 to
+       15) opened and closed by an update
+   * -
+     - ``amb_net_bank_cg.bank_cp``
+     - a capture with each bank's collar entries on the path
+   * -
+     - ``amb_net_access_cg.key_error_cp``, ``amb_net_access_cg.closing_start_cp``
+     - a rejected key, and a start in the scan that closes the access SIB
+   * -
+     - ``amb_net_reset_cg.reset_cp``
+     - ``trst_n``, Test-Logic-Reset and the core reset, each with a SIB open
 
 Targets and how they are measured
 ---------------------------------
@@ -699,6 +724,46 @@ proof states its depth, and an undecided proof counts as a failure.
   the data proof, because with free data bits the bounded check did not finish depth 10 in 400 s.
   The ECC code proofs cover every data value, and the port proofs use free data. Cover tasks show a
   write-back, a dropped write-back and a demand scrub within 10 steps.
+* Access network, two collars in one bank, with REG_ACCESS cut to 10 bits (start, key and write)
+  and STATUS to 2 bits (the ``ACCESS_W`` and ``STATUS_W`` parameters of ``amb_tap_network``). A
+  copy of the 1149.1 controller in the harness turns a free TMS into the Test-Logic-Reset,
+  Capture-DR, Shift-DR and Update-DR strobes, any instruction can arrive at Update-IR, and
+  ``trst_n``, TDI, the capture values and the collar results are free after the first step. Each
+  solver step is one TCK edge, so the capture and shift at the rising edge and the update at the
+  falling edge take turns as in the RTL. The checker computes the expected path of a scan from
+  ``sib_open`` at Capture-DR by the specification's rule, never from the design. Five proofs, all
+  unbounded (abc pdr):
+
+  - Path: REG_ACCESS, STATUS and each result TDR capture and shift only on the path fixed at
+    Capture-DR and hold their shift flops otherwise, a capture loads the capture value, a SIB's
+    update flop changes only at the falling edge in Update-DR with its own on-path flag, and the
+    start and the key error come only in Update-DR with the REG_ACCESS flag set.
+  - Configuration: ``sib_open`` changes only at the falling edge in Update-DR under NETWORK or in
+    Test-Logic-Reset, is 0 while ``trst_n`` is low and from the first rising edge in
+    Test-Logic-Reset, and its bits outside the build stay 0.
+  - Key: the start is exactly Update-DR with the REG_ACCESS flag, start 1 and key 0x4B, and the key
+    error exactly the same with any other key.
+  - Length: a free bit shifted in at any shift of a scan is at TDO after exactly as many shifts as
+    the path is long, Pause-DR included, for every SIB configuration.
+  - Payload: in Update-DR, when that bit stands in REG_ACCESS by the specification's scan bit
+    positions, the payload bit there holds it.
+
+  A cover task (depth 84) reaches a collar result shifting on the path, a rejected key and the
+  tracked bit at TDO through an open result. The STATUS and result shift flops are not visible at
+  the network's ports, so the proof script connects the checker to ``status_shift`` and
+  ``result_shift`` after flattening, and a rename of either stops the run with an error.
+  ``tb_amb_net_sva`` runs the same properties as concurrent SVA on the two-collar network and on a
+  nine-collar network in two banks with the shipped widths, 3,000 scans each, with scans 1 to 3
+  bits short or long, pauses, instruction changes and resets of both kinds, and it also checks
+  that each SIB's update flop loads the tracked bit (that proof took about five minutes of CPU and
+  is not in ``make formal``). Each property was shown to fail on a deliberate test bug in a
+  scratch copy (16 faults, among them an on-path flag set without its parent, STATUS or a result
+  captured off the path, the start gated by the SIB's update flop instead of its flag, a SIB not
+  closed by Test-Logic-Reset, a key bit ignored, and a shift multiplexer that skips a flop). Two
+  SIB faults pass and are equivalent: an update without the SIB's own flag, and an update also in
+  Capture-DR, because a SIB's shift flop equals its update flop whenever it is off the path. The
+  controller's falling-edge TDO flop, the bridge, and the collar result synchronizer with its
+  agreement rule are outside these proofs.
 
 Results and depths are in the README's measured results.
 
@@ -733,7 +798,7 @@ Not run yet
   the model, within the 2% tolerance.
 * A start after a TAP reset that is accepted while the core is still finishing the handshake of
   the dropped access (interface specification, Register access protocol) is not reached by a
-  top-level test. After a TAP reset the host scans the IR and then REG_ACCESS with start set, and
+  top-level test. After a TAP reset the host scans the IR, opens the access SIB and scans REG_ACCESS with start set, and
   at 50 MHz TCK that rescan takes about 570 core cycles, long after the core has finished the
   dropped access (a collar window read answers within 40 cycles). ``tb_access`` does not check it
   either. In its TAP and reset tasks the next start comes only after the dropped access has ended

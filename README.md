@@ -2,7 +2,8 @@
 
 Algedi-MBIST is a memory built-in self-test and self-repair subsystem for up to 64 embedded SRAM
 instances, written in SystemVerilog. Release 1.0 is the block without ECC, and this version adds
-ECC-protected memories and in-field scrubbing of them. One hub carries the IEEE 1149.1 TAP, an APB4 slave with
+ECC-protected memories, in-field scrubbing of them, and a segmented access network behind the TAP
+in place of its flat data registers. One hub carries the IEEE 1149.1 TAP, an APB4 slave with
 an interrupt, the scheduler, the microcoded March sequencers, the failure FIFO, the repair chain
 and fuse controller, and the online test controller. One collar per SRAM sits between the
 functional logic and the macro. It runs the test at one access per cycle over its own address
@@ -14,7 +15,8 @@ decodes functional reads and keeps error records.
    TAP (tck)      APB4      irq   keyon_req/done/pass        fuse port
       |             |        ^          |                       |
   +---v-------------v--------+----------v-----------------------v------------+
-  | amb_hub  tap -> bridge -> apb_regs/status -> scheduler -> march_seq xS    |
+  | amb_hub  tap -> network (SIBs: access, status, banks/collars) -> bridge   |
+  |          bridge -> apb_regs/status -> scheduler -> march_seq xS           |
   |          repair_ctrl + fuse_ctrl (chain, image, CRC)   online (mask, rate)|
   |          fail_fifo <- round-robin tree <-----------+           |          |
   +------------------^---------------------------------|-----------|----------+
@@ -29,11 +31,17 @@ decodes functional reads and keeps error records.
 
 ## Features
 
-Release 1.0 has the following features, and ECC-protected memories and scrubbing are added after
-them.
+Release 1.0 has the following features, and ECC-protected memories, scrubbing and the access
+network are added after them.
 
-- TAP with IDCODE, BYPASS, a status register and a register access data register (start bit,
-  polling, reject while an access is outstanding), behind a four-phase TCK-to-core handshake.
+- TAP with IDCODE, BYPASS and NETWORK, an IEEE 1687-style network of segment insertion bits
+  (SIBs) that replaces the release's flat REG_ACCESS and STATUS instructions. The root path has an
+  access, a status and a collar SIB (3 bits closed). The access SIB hosts the register access data
+  register (start bit with an 8-bit key beside it, polling, reject while an access is outstanding
+  or on a wrong key), behind a four-phase TCK-to-core handshake, and the status SIB the status
+  register. The collar SIB hosts one bank SIB per eight collars, each with a SIB and a 4-bit result
+  register (COLLAR_STATUS) per collar, so one 85-bit scan reads every result of the default
+  build. Each register latches its on-path flag at Capture-DR, and a TAP reset closes every SIB.
 - TAP register access through resets. An access dropped by a reset of either domain is performed
   at most once, at a stated time, and the next capture reports it lost. The report survives resets
   that come one after the other. Resets of both domains together, or a TAP reset later in the scan
@@ -96,7 +104,7 @@ them.
 | `dv/` | testbench, reference model, unit testbenches, test lists (`dv/tests/cases/`) |
 | `dv/mem/` | SRAM and fuse models, and our models of the platform macros |
 | `dv/ra/` | exhaustive repair allocator and fault map generator (Python, NumPy) |
-| `dv/formal/` | SymbiYosys proofs of the failure FIFO, the online port (transparent test and scrub) and the ECC code, and their SVA twins |
+| `dv/formal/` | SymbiYosys proofs of the failure FIFO, the online port (transparent test and scrub), the ECC code and the access network, and their SVA twins |
 | `dv/coverage/` | coverage build, exclusions with reasons, cover points |
 | `dv/mutants/` | mutant table, draw and run scripts, eqy proofs of the equivalent mutants |
 | `dv/gates/` | gate-level reset bench for Icarus |

@@ -13,6 +13,13 @@ opt_clean
 
 # The extra pass of the insert loop reads and writes entry Entries of the queue, which does not
 # exist, so the queue's next state is unchanged.
+
+# sat never checks its base case once a partition holds a flop, so sby runs first.
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+
 [strategy sat]
 use sat
 depth 2

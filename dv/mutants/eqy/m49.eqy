@@ -22,3 +22,9 @@ gold-nomatch u_transparent.rsp_corrected
 [strategy sat]
 use sat
 depth 2
+
+# sat never checks its base case once a partition holds a flop, so sby decides what it leaves open.
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices

@@ -12,14 +12,13 @@ opt_clean
 
 # The extra level of the count tree adds nothing: its partner index 2**TreeLevels is past the
 # last IO, so the counter is the same circuit.
-[strategy sat]
-use sat
-depth 2
-
-# sat never checks its base case once a partition holds a flop, so it reports a real difference
-# as unknown. A bounded check from the initial state then finds it, and a flop input is
-# compared one cycle after it is set, within depth 2.
+# sat never checks its base case once a partition holds a flop, and its induction step alone
+# passed a changed reset value, so sby checks every partition from the initial state first.
 [strategy sby]
 use sby
 depth 2
 engine smtbmc yices
+
+[strategy sat]
+use sat
+depth 2

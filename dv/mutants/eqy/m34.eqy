@@ -15,9 +15,11 @@ opt_clean
 # The extra pass of the row function writes bit N of an N-bit mask, which does not exist, so the
 # masks and the syndromes built from them are unchanged.
 # Every flop output is matched, so no partition holds a flop behind another, and two steps cover
-# one. sat cannot fail a partition that holds a flop: its undefined initial state contradicts the
-# defined start of the gate's flops, so its base case has no model and a difference there ends as
-# unknown. sby decides what sat leaves open, with a counterexample.
+# one. sat never checks its base case once a partition holds a flop, so a difference there ends as
+# unknown and sby decides it with a counterexample, but a changed reset value or a flop with a
+# constant next state can pass sat's induction step alone. Neither can come from this mutant: it
+# changes the decoder's combinational logic, and the wrapper's flops are the same in gold and gate.
+# sby first would check every partition from the initial state, at about 25 CPU minutes a run.
 [strategy sat]
 use sat
 depth 2

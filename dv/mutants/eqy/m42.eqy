@@ -18,11 +18,13 @@ opt_clean
 # one. sat cannot fail a partition that holds a flop: its undefined initial state contradicts the
 # defined start of the gate's flops, so its base case has no model and a difference there ends as
 # unknown. sby decides what sat leaves open, with a counterexample.
-[strategy sat]
-use sat
-depth 2
-
+# sat never checks its base case once a partition holds a flop, and its induction step alone
+# passed a changed reset value, so sby checks every partition from the initial state first.
 [strategy sby]
 use sby
 depth 2
 engine smtbmc yices
+
+[strategy sat]
+use sat
+depth 2

@@ -23,7 +23,10 @@ gold-nomatch u_transparent.rsp_corrected
 use sat
 depth 2
 
-# sat never checks its base case once a partition holds a flop, so sby decides what it leaves open.
+# sat never checks its base case once a partition holds a flop, so sby decides what it leaves open,
+# but a changed reset value or a flop with a constant next state can pass sat's induction step
+# alone (a planted reset value of running_q did). The mutant changes a tie-off without a load and
+# no flop, so that cannot happen here. sby first costs about 25 CPU minutes a run.
 [strategy sby]
 use sby
 depth 2

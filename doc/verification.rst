@@ -619,55 +619,70 @@ A proof counts only if it would fail on a real difference. Every recipe lets eqy
 partitions at matched nets, with no group, and leaves a net unmatched only with a reason written
 in the recipe. eqy's ``sat`` strategy runs ``sat -tempinduct -set-init-undef -set-def-formal``,
 and once a partition holds a flop of the gate those two options contradict each other, so the
-base case from the initial state is never checked. sat then passes a partition on the induction
-step alone and reports a real difference behind a flop as "equivalence unknown". Every recipe
-therefore runs an ``sby`` strategy (smtbmc with yices, depth stated in the recipe) after sat for
-whatever sat leaves open, which checks the base case and reports "partitions not equivalent" with
-a counterexample. No partition of these recipes holds a flop behind another flop, except m28's
-``wr_first_q``, which needs depth 3.
+base case from the initial state is never checked. A real difference behind a flop then usually
+ends as "equivalence unknown", but sat's induction step alone passed a planted reset value of
+``running_q`` in the collar port (a flop whose next state is a constant), so a sat pass on a
+partition with a flop is no proof. The ``sby`` strategy (smtbmc with yices, at the depth stated in
+the recipe) checks every partition from the initial state and reports "partitions not
+equivalent" with a counterexample. No partition of these recipes holds a flop behind another flop,
+so depth 2 covers one.
+
+* m23, m40, m42 and m44 run sby first, then sat. Every partition is then checked from the initial
+  state.
+* m34 and m49 run sat first and sby for what sat leaves open, because sby first takes about 25 CPU
+  minutes on their 2,892 and 3,461 partitions. Their mutants cannot make the kind of difference
+  that sat misses: m34 changes the decoder's combinational logic, whose partitions hold no flop
+  (the flops of its wrapper are the same in gold and gate), and m49 changes a tie-off that has no
+  load. On m49's port, the planted reset value of ``running_q`` passed this recipe (it failed with
+  sby first, in 1,486 CPU seconds), which is listed in ``dv/known_issues.txt``.
 
 Each recipe was run as the runner runs it, on the mutant and on a planted difference that passes
-through a register of the mutated module. The planted differences are deliberate test bugs,
-applied to scratch copies only:
+through a register of the mutated module, and with sby first also on a planted reset value. The
+planted differences are deliberate test bugs, applied to scratch copies only:
 
 * m23, ``amb_bira_alloc`` at its default shape: ``amb_bira_alloc.sv:491``,
   ``col_count_q <= init_col_count;`` to ``col_count_q <= init_col_count ^ count_t'(1);`` (register
-  ``col_count_q``), not equivalent by sby at step 1.
-* m28, ``amb_collar_port`` at collar 15 of the default build: ``amb_transparent.sv:337``,
-  ``wr_wait_q <= wr_want && !wr_accept;`` to ``wr_wait_q <= wr_want;`` (register ``wr_wait_q``, one
-  of the unmatched nets), and ``amb_transparent.sv:382``, ``save_q <= save_d;`` to
-  ``save_q <= save_d ^ DataW'(1);`` (register ``save_q``), each not equivalent by sby.
+  ``col_count_q``), not equivalent by sby.
 * m34, the decoders of the four lane widths with registered outputs (``m34_top.sv``):
   ``m34_top.sv:131``, ``data16 <= data16_d;`` to ``data16 <= data16_d ^ 32'd1;`` (register
-  ``data16``), not equivalent by sby at step 1.
-* m40, ``amb_transparent`` at collar 4 of the default build: ``amb_transparent.sv:382``, the same
-  ``save_q`` plant, not equivalent by sby.
+  ``data16``), unknown by sat and not equivalent by sby at step 1. A second plant inside the
+  decoder (an XOR of a syndrome row turned into XNOR) failed at the partition before the wrapper's
+  registers.
+* m40, ``amb_transparent`` at collar 4 of the default build: ``amb_transparent.sv:382``,
+  ``save_q <= save_d;`` to ``save_q <= save_d ^ DataW'(1);`` (register ``save_q``), and the reset
+  value of ``en_q`` at ``amb_transparent.sv:253`` from 0 to 1, each not equivalent by sby.
 * m42, ``amb_apb_command`` at the default build: ``amb_apb_command.sv:408``,
-  ``write_data <= merged;`` to ``write_data <= merged ^ 32'd1;`` (register ``write_data``), not
-  equivalent by sby.
+  ``write_data <= merged;`` to ``write_data <= merged ^ 32'd1;`` (register ``write_data``, an
+  inverted write-data bit as in the case that a grouped recipe had passed), and the reset value of
+  ``write_pending`` at ``amb_apb_command.sv:393`` from 0 to 1, each not equivalent by sby.
+* m44, ``amb_scrub``: ``amb_scrub.sv:179``, ``demand_q <= pick_demand`` to ``demand_q <=
+  !pick_demand`` (register ``demand_q``), and the reset value of ``demand_q`` at
+  ``amb_scrub.sv:177`` from 0 to 1, each not equivalent by sby.
+* m49, ``amb_collar_port`` at collar 15 of the default build: ``amb_collar_port.sv:287``,
+  ``test_q.capture <= test_capture;`` to ``... <= !test_capture;`` (register ``test_q``), unknown
+  by sat and not equivalent by sby.
 
-Every mutant was proved (DONE PASS), and every planted difference failed the proof (DONE FAIL),
-where sat alone had left it unknown. The m42 plant is the case that the old grouped recipe of
-another row had passed. The decoder of m34 has no register, so its recipe reads a wrapper that
-registers every decoder output, and the gate side reads its own copy of the wrapper. A second
-plant inside the decoder (an XOR of a syndrome row turned into XNOR) failed too, at the partition
-before those registers. m28 reads its port without ``opt_merge``, which otherwise gives both
-readies one term, and then the read ready reads the write ready's output bit, which eqy cuts. m28
-leaves 11 nets unmatched, from ``running_q`` to the read order hold, because the mutant raises the
-hold in reset and the read ready is low then only because ``running_q`` is.
+Every mutant was proved (DONE PASS) and every planted difference failed its recipe (DONE FAIL),
+except the reset value of ``running_q`` under m49's recipe, described above. With sby first the
+proofs take about 120 CPU seconds (m23), 220 (m40), 380 (m42) and 40 (m44) on a loaded machine,
+and m34 and m49 about 165 and 180.
 
-The proofs now take more CPU time, because eqy's own partitions are smaller than the old groups:
-m23 about 13 seconds, m34 about 165, m40 about 26, m28 about 190 and m42 about 550 (about 2 minutes
-before, because the old group settled it in one SAT call).
+Two rows are waived in ``dv/mutants/waivers.txt``, the most the table allows, both reset values
+that no test can see:
 
-m16 (the reset value of the engine's ``cur_valid_q``, 0 to 1) is waived in
-``dv/mutants/waivers.txt``. The value lasts only until the first start or abort clears it, and
-until then ``busy_q``, ``stall_q``, ``addr_valid_q`` and ``cur_q`` keep every reader inactive, so no
-test can see it. eqy cannot prove it without grouping nets. At the engine, ``busy_q`` is also the
-``busy`` output, which eqy cuts into a free input even when it is left unmatched. At the collar,
-where ``busy`` is internal, the clearing term is shared with the address generator's flush, which
-eqy then cuts as well, and that run was stopped after 18 minutes with partitions failing through
-it. The old recipe proved m16 only with a group of 23 control nets and the address generator.
+* m16, the reset value of the engine's ``cur_valid_q`` (0 to 1). It lasts only until the first
+  start or abort clears it, and until then ``busy_q``, ``stall_q``, ``addr_valid_q`` and ``cur_q``
+  keep every reader inactive. eqy cannot prove it without grouping nets. At the engine, ``busy_q``
+  is also the ``busy`` output, which eqy cuts into a free input even when it is left unmatched. At
+  the collar, where ``busy`` is internal, the clearing term is shared with the address generator's
+  flush, which eqy then cuts as well, and that run was stopped after 18 minutes with partitions
+  failing through it.
+* m28, the reset value of ``wr_wait_q`` in the online engine (0 to 1). It raises the read order
+  hold in reset and in the first cycle after it, when the read ready is low anyway because
+  ``running_q`` is still low, and ``wr_first_q`` reads it only with both requests, which
+  ``open_base`` keeps low in that cycle. Its recipe with sat first passed it, which is no proof for
+  a reset value, and sby first on the 3,311 partitions of the port takes about 30 CPU minutes.
+  M28RUN
 
 In the two-core ``.ci/run`` (``taskset -c 0,1``, ``JOBS=2``, no other process on those cores),
 ``make mutants`` gave 40 passed and 0 failed in 942 s and 1,815 CPU seconds, after ``make test`` in

@@ -274,11 +274,11 @@ passing on the netlist, and every control output known after reset from X):
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46) | 28,719 cells and 4,508 um2 after synthesis. 34,884 nets, every one routed, 0 router DRC violations. Setup +344.1 ps (WC) and +996.3 ps (BC), hold +64.5 ps (WC) and +27.6 ps (BC). 780 ports, each with a minimum and a maximum delay. 3,235 s, with 10.9 GB at most in detailed routing | `make pnr PNR_UNITS=collar0` |
+| Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46), with scrubbing sources (no ECC, scrub signals tied off) | 28,874 cells and 4,515 um2 after synthesis. 34,960 nets, every one routed, 0 router DRC violations. Setup +464.9 ps (WC) and +1,030.5 ps (BC), hold +61.6 ps (WC) and +26.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,673 s at 3 cores, with 10.8 GB at most. The first attempt on these sources was stopped by the machine's out-of-memory killer in detailed routing after about 3,600 s, while other builds ran beside it | `make pnr PNR_UNITS=collar0` |
 | Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
-| Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8) | 17,527 cells and 2,696 um2 after synthesis. 21,472 nets, every one routed, 0 router DRC violations. Setup +829.8 ps (WC) and +1,202.0 ps (BC), hold +61.7 ps (WC) and +26.0 ps (BC). 780 ports, each with a minimum and a maximum delay. 1,921 s, with 7.1 GB at most in detailed routing | `make pnr PNR_UNITS=collar2` |
+| Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8), with scrubbing sources | 17,527 cells and 2,688 um2 after synthesis. 21,476 nets, every one routed, 0 router DRC violations. Setup +816.3 ps (WC) and +1,215.6 ps (BC), hold +63.5 ps (WC) and +28.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 2,514 s at 3 cores, with 7.1 GB at most | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22), with scrubbing | 17,764 cells and 2,679 um2 after synthesis. 22,592 nets, every one routed, 0 router DRC violations. Setup +852.1 ps (WC) and +1,260.4 ps (BC), hold +58.5 ps (WC) and +25.7 ps (BC). 781 ports, each with a minimum and a maximum delay. 1,731 s, with 7.4 GB at most | `make pnr PNR_UNITS=collar3` |
-| Hub, with the FIFO's fakeregfile_64x64 macros | 48,612 cells and 7,401 um2 after synthesis. 62,365 nets, every one routed, 0 router DRC violations. Setup +304.7 ps (WC) and +651.5 ps (BC), hold +64.0 ps (WC) and +15.7 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 8,661 s at 3 cores, with 17.2 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
+| Hub, with the FIFO's fakeregfile_64x64 macros, on the scrubbing sources before the access network | 48,612 cells and 7,401 um2 after synthesis. 62,365 nets, every one routed, 0 router DRC violations. Setup +304.7 ps (WC) and +651.5 ps (BC), hold +64.0 ps (WC) and +15.7 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 8,661 s at 3 cores, with 17.2 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
 | Layout netlist, `amb_pnr_top` | 134,714 cells, 20,838 um2 after synthesis | `make gates` |
 | Reset from X, Icarus | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 9 macros (the four collars' and the FIFO's four) known at 410 edges each | `make gates` |
 | `march_faults` on the netlist, Verilator | passed, 65 checks, 6,328 cycles | `make gates` |

@@ -682,7 +682,9 @@ that no test can see:
   ``running_q`` is still low, and ``wr_first_q`` reads it only with both requests, which
   ``open_base`` keeps low in that cycle. Its recipe with sat first passed it, which is no proof for
   a reset value, and sby first on the 3,311 partitions of the port takes about 30 CPU minutes.
-  M28RUN
+  Run once outside CI with sby first, that recipe proved the mutant (DONE PASS) in 1,616 CPU
+  seconds and 1,823 s on a loaded machine, past the runner's limit of 1,800 s. The recipe is not
+  kept, so the runner runs the whole online bench against m28 and reports the waiver.
 
 In the two-core ``.ci/run`` (``taskset -c 0,1``, ``JOBS=2``, no other process on those cores),
 ``make mutants`` gave 40 passed and 0 failed in 942 s and 1,815 CPU seconds, after ``make test`` in
@@ -701,6 +703,15 @@ added to the ECC collar bench, and the access bench gained the scrub mode and st
 kill m52. m45 to m48 have no shorter setting than the whole online bench, about 130 to 310 CPU
 seconds each. In the two-core ``.ci/run`` with scrubbing, ``make mutants`` gave 50 passed and 0
 failed in 1730 s and 3172 CPU seconds.
+
+Eight rows (m54 to m61) were drawn over the access network's lines: ``amb_sib.sv`` and
+``amb_tap_network.sv`` whole, and the lines of ``amb_tap.sv`` and ``amb_tap_bridge.sv`` changed for
+the network, four of them control lines, against the access bench. Every one is killed on the
+first seed of build 0 (``make mutants MUTANTS="54 55 56 57 58 59 60 61"`` outside CI, 8 passed and
+0 failed): m55 (a start taken while one is outstanding) and m59 (a SIB capturing whenever its
+parent is open) by the bench's own checks, the other six by the network's assertions (an on-path
+flag above its parent's, STATUS shifting off the path, a SIB opened by Test-Logic-Reset, the path
+changing outside Update-DR, a capture off the path, a key error off the path).
 
 Formal
 ------

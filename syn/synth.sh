@@ -136,13 +136,15 @@ puts "SECTION setup WC by clock"
 report_checks -path_delay max -scenes WC -format slack_only
 puts "SECTION hold BC by clock"
 report_checks -path_delay min -scenes BC -format slack_only
+puts "SECTION registers by clock: clk [llength [all_registers -clock clk]],\
+  tck [llength [all_registers -clock tck]]"
 
 # Endpoints by unit, from the instance path
 set units {
   sequencer {^u_hub\.u_scheduler\.(g_slot|u_store)}
   scheduler {^u_hub\.u_scheduler\.}
   fail_fifo {^u_hub\.u_fail_fifo\.}
-  access {^u_hub\.(u_tap|u_tap_bridge|u_regs)\.}
+  access {^u_hub\.(u_tap|u_tap_network|u_tap_bridge|u_regs)\.}
   hub {^u_hub\.}
   link {^(g_collar\[[0-9]+\]\.)?u_link\.}
   engine {(^|\.)u_collar\.u_engine\.}
@@ -221,7 +223,7 @@ fi
 # SUMMARY
 status=0
 for section in 'SECTION resets' 'SECTION setup WC by clock' 'SECTION hold BC by clock' \
-  'SECTION setup WC by unit' 'SECTION end'; do
+  'SECTION registers by clock' 'SECTION setup WC by unit' 'SECTION end'; do
   if ! grep -q "^$section" "$work/timing.log"; then
     echo "FAIL timing $label: '$section' missing (log: $work/timing.log)"
     status=1

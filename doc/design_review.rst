@@ -352,4 +352,5 @@ interface specification.
      - Restated as 24 flops per collar and 1,661 on the 64-collar build (491 on the default
        build), itemized in the architecture's budgets.
      - ``make synth BUILD=0`` and ``BUILD=4`` with ``SYNTH_UNIT=hub``, TCK-domain flop count
-       recorded
+       recorded: 705 and 1,827 registers on ``tck`` (TAP controller, network and the bridge's TCK
+       side after synthesis)

@@ -222,12 +222,13 @@ Figures come from the named make target on an 8-core machine.
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. 63 passed, 0 failed, with the SVA twins | proved | `make formal` |
 | Mutants (50 rows: the 30 of release 1.0, 10 drawn over the ECC lines and 10 over the scrubbing lines, half in control) | 42 killed, 8 proved equivalent by eqy (m16, m23, m28, m34, m40, m42, m44, m49), 0 waived, in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 96.2% after exclusions (15,167 of 15,765 points, line 5,925 of 6,039, branch 9,242 of 9,726), 285 of 285 cover bins hit, on the data of the two-core CI run (the report was run again after the exclusions of shifted lines were moved, see below) | 90% and every bin | `make coverage` |
-| Synthesis and timing, default build | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
-| Synthesis and timing, default build with ECC | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
+| Synthesis and timing, default build, before ECC and the access network | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
+| Synthesis and timing, default build with ECC, before scrubbing and the access network | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +731.2 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 66,079 cells, 9,260 um2, setup +178.67 ps (the functional request's combinational path to the macro request, between the 30% input and output budgets) | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +676.6 ps at WC on the same path (128 register bits). The collar alone: 66,996 cells, 9,522 um2, setup +255.94 ps, its worst path from the byte enables to the spare-row macro's write mask. Before each write-mask bit took its own byte enable, one lane enable drove all 274 mask bits of both macro requests and setup failed by -62.91 ps | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
 | ECC collar with scrubbing (collar 0 of the default build, synthesized alone) | 66,977 cells, 9,397 um2 (66,079 and 9,260 before scrubbing). Setup at WC +194.09 ps (the functional request's path to the macro request, between the 30% input and output budgets), endpoints in the port (with the online engine and amb_scrub) +366.14 ps, ECC decoder path +718.0 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
-| Hub of the 64-collar build alone | 164,005 cells, 21,975 um2. Setup at WC +432.40 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs | no negative slack at 450 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
+| Hub of the default build alone, with the access network | 81,411 cells, 11,655 um2. Setup at WC +646.00 ps on `clk` and +3,910.89 ps on `tck`. 705 registers on `tck`, 10,263 on `clk`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs, +30.83 ps on `tck` | no negative slack at 450 MHz and 50 MHz | `make synth BUILD=0 SYNTH_UNIT=hub` |
+| Hub of the 64-collar build alone, with the access network | 172,548 cells, 23,180 um2 (164,005 and 21,975 before the network). Setup at WC +357.18 ps on `clk` (the sequencer slot, +432.40 ps before) and +3,910.89 ps on `tck`. 1,827 registers on `tck`, 19,659 on `clk`. Hold at BC before placement, reported only: -1.17 ps on `clk` at the same FIFO inputs, +30.83 ps on `tck` | no negative slack at 450 MHz and 50 MHz | `make synth BUILD=4 SYNTH_UNIT=hub` |
 
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and
 analysis time of each scheme.

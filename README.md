@@ -276,7 +276,7 @@ passing on the netlist, and every control output known after reset from X):
 | Result | Figure | Measured by |
 |---|---|---|
 | Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46), with scrubbing sources (no ECC, scrub signals tied off) | 28,874 cells and 4,515 um2 after synthesis. 34,960 nets, every one routed, 0 router DRC violations. Setup +464.9 ps (WC) and +1,030.5 ps (BC), hold +61.6 ps (WC) and +26.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,673 s at 3 cores, with 10.8 GB at most. The first attempt on these sources was stopped by the machine's out-of-memory killer in detailed routing after about 3,600 s, while other builds ran beside it | `make pnr PNR_UNITS=collar0` |
-| Collar 1 (1R1W, word repair, fakeregfile_64x64) | 27,340 cells and 4,280 um2 after synthesis. 34,813 nets, every one routed, 0 router DRC violations. Setup +645.4 ps (WC) and +1,118.4 ps (BC), hold +63.3 ps (WC) and +27.4 ps (BC). 736 ports, each with a minimum and a maximum delay. 11,518 s on a loaded machine | `make pnr` |
+| Collar 1 (1R1W, word repair, fakeregfile_64x64), with scrubbing sources (no ECC) | 27,549 cells and 4,279 um2 after synthesis. 35,015 nets, every one routed, 0 router DRC violations. Setup +507.5 ps (WC) and +1,032.5 ps (BC), hold +64.1 ps (WC) and +28.4 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,695 s at 3 cores, with 10.7 GB at most | `make pnr PNR_UNITS=collar1` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8), with scrubbing sources | 17,527 cells and 2,688 um2 after synthesis. 21,476 nets, every one routed, 0 router DRC violations. Setup +816.3 ps (WC) and +1,215.6 ps (BC), hold +63.5 ps (WC) and +28.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 2,514 s at 3 cores, with 7.1 GB at most | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22), with scrubbing | 17,764 cells and 2,679 um2 after synthesis. 22,592 nets, every one routed, 0 router DRC violations. Setup +852.1 ps (WC) and +1,260.4 ps (BC), hold +58.5 ps (WC) and +25.7 ps (BC). 781 ports, each with a minimum and a maximum delay. 1,731 s, with 7.4 GB at most | `make pnr PNR_UNITS=collar3` |
 | Hub, with the FIFO's fakeregfile_64x64 macros, on the scrubbing sources before the access network | 48,612 cells and 7,401 um2 after synthesis. 62,365 nets, every one routed, 0 router DRC violations. Setup +304.7 ps (WC) and +651.5 ps (BC), hold +64.0 ps (WC) and +15.7 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 8,661 s at 3 cores, with 17.2 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
@@ -289,9 +289,10 @@ passing on the netlist, and every control output known after reset from X):
 `dv/known_issues.txt` lists every failing test, missed or unmeasured target, check not run and
 weakness of the design, with its reason. No test fails. In short:
 
-- `make pnr` passes on the hub and collar 3 from the present sources. Collars 0 and 2 passed on
-  the sources before scrubbing (their shapes have no ECC, so the scrub signals are constants there
-  and amb_scrub is not built), and collar 1 on the release sources.
+- `make pnr` passes on collars 0 to 3 from the present sources (the access network does not
+  change the collars). The hub passed on the scrubbing sources and has not been laid out with the
+  access network. The whole default build, `make gates` and `make regress` have not been run with
+  the network.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The scrub data proofs are bounded at depth 10 with each lane's data all zeros or all ones, and

@@ -56,12 +56,13 @@ Block diagram
 Clocks and resets
 -----------------
 
-Everything runs on the 450 MHz ``clk`` except the TAP controller and the access network, which run
-on the 50 MHz ``tck``. The only crossings are the four-phase request and acknowledge of the TAP
-register access, the STATUS snapshot and the collar results, all through the ``amb_sync``
-wrapper. Each domain has its
-own active-low asynchronous reset. Core flops use ``amb_rst_sync``, so assertion is immediate and
-release is synchronized. The TAP controller is the exception and resets straight from ``trst_n``,
+Everything runs on the 450 MHz ``clk`` except the TAP controller, the access network and the TCK
+side of the bridge, which run on the 50 MHz ``tck``. The crossings are the four-phase request and
+acknowledge of the TAP register access, the STATUS snapshot and the collar results, all through the
+``amb_sync`` wrapper. The payload and the answer of the register access cross beside the handshake,
+which holds them steady while the other side takes them. Each domain has its own active-low
+asynchronous reset. Core flops use ``amb_rst_sync``, so assertion is immediate and release is
+synchronized, and the TCK side of the bridge sees the core reset through its own ``amb_rst_sync``. The TAP controller is the exception and resets straight from ``trst_n``,
 because it must follow TMS from the first TCK edge after the release. That release is a
 recovery-timing exception in the constraints.
 
@@ -97,15 +98,16 @@ The access network replaces the flat REG_ACCESS and STATUS registers of the TAP.
 in the TCK domain, in ``amb_tap_network``, which generates its SIBs (``amb_sib``), the REG_ACCESS and
 STATUS TDRs and one result TDR per collar from the configuration. The collars get no TCK and stay
 single-clock, because COLLAR_STATUS already lives in the hub. Its bits come into the network
-unsynchronized, and each collar's four bits pass a two-stage ``amb_sync`` and the same
+straight from core flops, and each collar's four bits pass a two-stage ``amb_sync`` and the same
 two-sample agreement as the STATUS word.
 
 Each SIB's input multiplexer feeds its own shift flop, and the SIB's bit sits on the TDO side of its
-segment, so every hop of the path is flop, multiplexer, flop, whatever is open. Every SIB and TDR
-latches an on-path flag at Capture-DR, and that flag, never a SIB's update flop, gates capture,
-shift and update. The REG_ACCESS start, the key check and the payload are therefore fixed for the
-whole scan, also in a scan that closes the access SIB. A result TDR has no update, so it can use its
-collar SIB's flag and update flop, which are steady from Capture-DR to Update-DR.
+segment, so every hop of the path is flop, multiplexer, flop, whatever is open. At Capture-DR every
+SIB and TDR captures when the SIBs above it are open, and latches the same condition as its own
+on-path flag. From then on that flag, never a SIB's update flop, gates its shift and its update, and
+for REG_ACCESS the start, the key check and the payload. These are therefore fixed for the whole
+scan, also in a scan that closes the access SIB. A result TDR has no update but still keeps its own
+flag, because its collar SIB's flag is set whenever that SIB is on the path, open or closed.
 
 What changed around it:
 
@@ -113,8 +115,9 @@ What changed around it:
   network's capture, shift and update strobes in those states, and its falling-edge TDO flop takes
   the collar SIB's shift flop. The shared 50-bit data shift register and the REG_ACCESS and STATUS
   decodes are gone.
-* ``amb_tap_bridge`` takes the capture, the start and the key error of REG_ACCESS from the network,
-  already gated by the flag, and the payload from the new field positions. A key error sets the
+* ``amb_tap_bridge`` takes the capture of REG_ACCESS, gated by the access SIB at Capture-DR, and the
+  start and the key error, gated by the REG_ACCESS flag, from the network, and the payload from the
+  new field positions. A key error sets the
   rejected flag as a start during an outstanding access does. The handshake, the owed record, the
   lost report and the STATUS synchronizer are unchanged.
 * ``amb_hub`` wires every collar's COLLAR_STATUS bits 3:0 to the network.

@@ -329,7 +329,7 @@ interface specification.
        edge and raised nothing, and the next capture reported a lost access with no reset. With
        REG_ACCESS holding its bits off the path, the reopening scan could raise the old access.
      - medium
-     - Every SIB and TDR latches its own on-path flag at Capture-DR, and that flag gates capture,
+     - Every SIB and TDR latches its own on-path flag at Capture-DR, and that flag gates shift,
        update, the start, the key check and the payload.
      - ``net_close_on_start`` (a read and a write started in the scan that closes the access SIB,
        performed once, the poll after reopening shows ready 1 and lost 0, and the reopening scan

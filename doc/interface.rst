@@ -38,7 +38,7 @@ Port            Dir    Width  Description
 ==============  =====  =====  ===============================================================
 ``clk``         in     1      Core clock, 450 MHz. Hub, collars, APB, fuse port, functional side.
 ``rst_n``       in     1      Core reset, active low, asynchronous assert, synchronized release.
-``tck``         in     1      TAP clock, 50 MHz. Runs only the TAP controller and the access network.
+``tck``         in     1      TAP clock, 50 MHz. Runs the TAP controller, the access network and the TAP half of the bridge.
 ``trst_n``      in     1      TAP reset, active low, asynchronous, not synchronized (see `Resets`_).
 ``tms``         in     1      TAP mode select, sampled on the rising edge of ``tck``.
 ``tdi``         in     1      TAP data in, sampled on the rising edge of ``tck``.

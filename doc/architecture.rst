@@ -380,6 +380,12 @@ REG_ACCESS and STATUS shift flops      58 + 32    90       90
 Total                                             491      1,661
 =====================================  =========  =======  =======
 
+Synthesis of the hub alone (``make synth SYNTH_UNIT=hub``) reports 705 registers on ``tck`` on
+build 0 and 1,827 on build 4, with the TAP controller and the TCK side of the bridge included. From
+build 0 to build 4 the table adds 1,170 flops and synthesis 1,122, so synthesis removes 48 more of
+the network's flops on build 4 than on build 0. We have not traced which flops these are, so 705
+minus 491 is not the size of the TAP controller and the bridge's TCK side.
+
 Key-on schedule of the default build. The group widths are 152, 132, 74, 114, 97, 98, 96 and 64
 bits against a budget of 512, with four slots. March C- takes ``10 x depth`` cycles per collar.
 

@@ -225,37 +225,32 @@ after a core reset alone:
 * On every ECC collar the live error records, counts and snapshots of both sources are cleared, an
   armed injection is disarmed and ECC_STATE taken is cleared.
 * The TAP controller, its IR, the access network with its configuration and any scan in
-  progress are not affected. A TAP register access
-  whose request was at the core is answered as lost when the core leaves reset, and the capture
-  then shows ready 1, lost 1, error 0 and rdata 0 (see `Register access protocol`_). This
-  includes an access whose answer was on its way to the TAP side when the reset came, because the
-  TAP side takes no answer from the moment the core reset is asserted until the second rising edge
-  of TCK after the core leaves reset. An answer that the TAP side already holds is kept and
+  progress are not affected. A TAP register access whose request was at the core is answered as
+  lost when the core leaves reset, and the capture then shows ready 1, lost 1, error 0 and rdata 0.
+  This includes an access whose answer was on its way to the TAP side when the reset came, because
+  the TAP side takes no answer from the moment the core reset is asserted until the second rising
+  edge of TCK after the core leaves reset. An answer that the TAP side already holds is kept and
   captured as usual: the result of a performed access with lost 0, or the lost answer of an earlier
-  core reset with lost 1. The STATUS TDR captures bit 31 low. Every collar's result goes to 0 in
-  the core, so a capture at the fifth rising edge of TCK after ``rst_n`` falls, or later, shows 0,
-  and an earlier one shows each collar's old value or 0 (edges counted as in `STATUS and collar
+  core reset with lost 1. The bit that the STATUS TDR captures in bit 31 and every collar's result
+  go to 0 when ``rst_n`` falls, and captures show them as any other change (see `STATUS and collar
   results`_).
 * After the core leaves reset the fuse load runs (see `Power-up load`_), and the key-on strap is
   sampled (see `Key-on test`_). When ``keyon_req`` is low, functional ``ready`` rises when the load
   ends. With a blank fuse array answering reads with a latency of 4 cycles, that is no later than 16
   cycles after the core leaves reset.
 
-``trst_n`` must be low at power-up, at the latest until ``rst_n`` is first released. A system
-without a TRST pin ties ``trst_n`` to its power-on reset. Test-Logic-Reset through TMS does not
-clear the TAP half of the bridge from an unknown state, so without ``trst_n`` the first capture of
-REG_ACCESS and the first request to the core are undefined. It does clear the access network from
-any state.
-
-``trst_n`` resets the TAP domain: the TAP controller goes to Test-Logic-Reset, the IR loads
+``trst_n`` resets the TAP domain. The TAP controller goes to Test-Logic-Reset, the IR loads
 IDCODE, every SIB of the access network closes with every on-path flag cleared, and the TAP half
-of the bridge is cleared. The next NETWORK scan is therefore 3 bits. While ``trst_n`` is low the
-TAP ignores TMS and TDI and holds ``tdo_en`` low. Entering Test-Logic-Reset through TMS has the
-same effect on the network and on a TAP register access, but clears the TAP half of the bridge
-only from a known state (see above). Both are
-called a TAP reset. A TAP reset alone never changes core state. What it does to a
-TAP register access, and when the core still performs that access, is stated in
-`Register access protocol`_.
+of the bridge is cleared. Entering Test-Logic-Reset through TMS does the same, except that it
+clears the TAP half of the bridge only from a known state. Both are called a TAP reset. While
+``trst_n`` is low the TAP ignores TMS and TDI and holds ``tdo_en`` low. A TAP reset alone never
+changes core state. What it does to a TAP register access, and when the core still performs that
+access, is stated in `Register access protocol`_.
+
+``trst_n`` must be low at power-up, at the latest until ``rst_n`` is first released. A system
+without a TRST pin ties ``trst_n`` to its power-on reset. Without ``trst_n`` the first capture of
+REG_ACCESS and the first request to the core are undefined, because Test-Logic-Reset through TMS
+does not clear the TAP half of the bridge from an unknown state.
 
 The TAP controller leaves reset directly on the release of ``trst_n``, without a synchronizer,
 because IEEE 1149.1 requires it to follow TMS from the first rising edge of TCK after the release.
@@ -862,8 +857,8 @@ status      STATUS TDR       32 bits, see `STATUS and collar results`_.
 access      REG_ACCESS TDR   58 bits, see `REG_ACCESS`_.
 ==========  ===============  ======================================================================
 
-A TAP reset closes every SIB, so the first NETWORK scan after it is 3 bits: scan bit 0 is the
-collar SIB, bit 1 the status SIB and bit 2 the access SIB.
+With every SIB closed, as after a TAP reset, the path is 3 bits. Scan bit 0 is the collar SIB, bit
+1 the status SIB and bit 2 the access SIB.
 
 SIB
 ~~~
@@ -947,8 +942,8 @@ Path rules
   because the flag and never the SIB's update flop gates the start, the key check and the payload.
 * A SIB inside a closed segment keeps its update flop, so reopening the parent brings the inner
   configuration back as it was left.
-* A scan under any other instruction neither captures, shifts nor updates any element, so the
-  next NETWORK scan has the path that the last one left and latches its flags anew.
+* The next NETWORK scan after scans under other instructions has the path that the last NETWORK
+  scan left, and latches its flags anew.
 
 A scan of ``S`` shifts on a path of ``L`` bits leaves scan bit ``p`` with the bit shifted in at
 shift ``p - L + S`` (shifts counted from 0) when ``p >= L - S``, and with the bit captured at scan
@@ -991,9 +986,8 @@ Bits     Name      Meaning
 
 * An update with start 1 and the key starts an access as `Register access protocol`_ states, and
   is rejected when an access is outstanding.
-* An update with start 1 and any other value in bits 8:1 performs nothing and is a rejected start.
-  The next capture shows rejected 1 and error 1, an outstanding access is not affected, and a TAP
-  reset clears the flag as for any rejected start.
+* An update with start 1 and any other value in bits 8:1 performs nothing and is a rejected start
+  (see `Register access protocol`_).
 * The key has no period shorter than 8 bits, so a scan 1 to 7 bits short or long of its path puts
   a wrong value into bits 8:1, whatever bits lie next to it, and starts nothing. A scan one bit
   short with only the access SIB open, for example, lands the SIB's 1 on the start bit and is a
@@ -1054,8 +1048,9 @@ outstanding from the Update-DR that started it until a capture reads its result 
 Reject and lost:
 
 * A start while an access is outstanding is rejected, and so is a start with a wrong key at any
-  time. The outstanding access is not affected, and the next capture shows rejected and error. A TAP reset clears the rejected flag and the error bit
-  it set, and a core reset alone leaves both.
+  time. The outstanding access is not affected, and the next capture shows rejected 1 and error 1.
+  A TAP reset clears the rejected flag and the error bit it set, and a core reset alone leaves
+  both.
 * A TAP reset (``trst_n`` low at any moment, or Test-Logic-Reset) drops the outstanding access,
   including a result that was held and not yet captured, and the next capture shows lost 1 and
   ready 0. A report that was pending at the TAP reset stays pending. A TAP reset with no access
@@ -1068,13 +1063,11 @@ Reject and lost:
   other keep it, and resets that come together clear it (see `Resets`_).
 * A start after a TAP reset is accepted and performed once, even while the core is still finishing
   the handshake of the dropped access.
-* When the core leaves reset with a request already raised, it acknowledges that request with a
-  lost status and does not perform it. The capture then shows ready 1, lost 1, error 0 and rdata 0.
-  The core acts only on a request that it sees rise after its own reset ended, so it never performs
-  an access twice and never performs one nobody issued. A request raised in the synchronizer window
-  around the core's reset release is either performed or reported lost, never both.
-* While the core is in reset the TAP side takes no answer, so captures show ready 0 unless a result
-  was already held before the reset.
+* When the core leaves reset with a request already raised, it answers that request as lost, as
+  `Resets`_ states, and does not perform it. The core acts only on a request that it sees rise
+  after its own reset ended, so it never performs an access twice and never performs one nobody
+  issued. A request raised in the synchronizer window around the core's reset release is either
+  performed or reported lost, never both.
 
 An access starts at the falling edge of TCK in Update-DR, and the core starts it when it takes the
 request. The core performs an access dropped by a TAP reset exactly once if it had started it

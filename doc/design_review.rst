@@ -2,13 +2,11 @@ Design review
 =============
 
 The architecture went through two independent reviews, and each later extension through one more.
-Each worked concrete cases through it, such
-as operations meeting on the same state, full queues, and errors and resets in mid-operation, and
-recomputed its budgets. Each finding below is a failing case shown step by step.
-Every fix of the first review (DR-01 to DR-12) is in the architecture and in the interface
-specification. The five cases of the second review (DR-13 to DR-17) are settled in the interface
-specification, and each has its test. The review of the access network (DR-29 to DR-32) found no
-high-severity fault, and its fixes are in the interface specification and the architecture.
+Each worked concrete cases through it, such as operations meeting on the same state, full queues,
+and errors and resets in mid-operation, and recomputed its budgets. Each finding below is a failing
+case shown step by step. Every fix of the first review (DR-01 to DR-12) is in the architecture and
+in the interface specification. The five cases of the second review (DR-13 to DR-17) are settled in
+the interface specification, and each has its test.
 
 Tests are named as in the test lists (``dv/tests/cases/*.list``, run by ``make test``) or by their
 unit testbench under ``dv/unit``, and the formal proofs by their task in ``dv/formal``.
@@ -311,10 +309,27 @@ interface specification.
        one that comes after the scrub has ended is.
      - ``scrub_demand_dups`` (corrected reads of the scrubbed word returning during and after its
        scrub, demand counts exact)
+
+Review of the access network
+----------------------------
+
+The segmented access network replaces the TAP's flat data registers and changes where the register
+access is started and checked, so it was reviewed in the same way. None of its four findings is of
+high severity, and each is fixed in the interface specification and in the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run
    * - DR-29
      - With the access SIB open, a host scan one bit short landed the SIB's 1 on the start bit and
        moved every field one place, so a read of SHAPE0 at 0x418 became a write to FIFO_POP at
-       0x830. A Test-Logic-Reset through TMS from the middle of Shift-DR passes Update-DR and
+       0x830. A Test-Logic-Reset through TMS from the middle of Shift-DR passed Update-DR and
        committed the same. The flat register started only when a captured bit happened to be 1.
      - medium
      - REG_ACCESS carries the key 0x4B in bits 8:1 beside the start bit. The key has no period
@@ -351,6 +366,5 @@ interface specification.
      - low
      - Restated as 24 flops per collar and 1,661 on the 64-collar build (491 on the default
        build), itemized in the architecture's budgets.
-     - ``make synth BUILD=0`` and ``BUILD=4`` with ``SYNTH_UNIT=hub``, TCK-domain flop count
-       recorded: 705 and 1,827 registers on ``tck`` (TAP controller, network and the bridge's TCK
-       side after synthesis)
+     - ``make synth BUILD=0`` and ``BUILD=4`` with ``SYNTH_UNIT=hub``, which report 705 and 1,827
+       registers on ``tck`` after synthesis, with the TAP controller and the bridge's TCK side

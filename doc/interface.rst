@@ -1145,8 +1145,8 @@ REG_ACCESS, opening scan                  8         8
 REG_ACCESS, start and polling scans       1,170     4,482
 ========================================  ========  ========
 
-Once the segments are open, a network read takes about 13 times fewer TCK cycles than the reads
-through REG_ACCESS on both builds.
+Once the segments are open, a network read takes about a thirteenth of the TCK cycles of the reads
+through REG_ACCESS, on both builds.
 
 Both masters on the register file
 ---------------------------------

@@ -62,9 +62,10 @@ acknowledge of the TAP register access, the STATUS snapshot and the collar resul
 ``amb_sync`` wrapper. The payload and the answer of the register access cross beside the handshake,
 which holds them steady while the other side takes them. Each domain has its own active-low
 asynchronous reset. Core flops use ``amb_rst_sync``, so assertion is immediate and release is
-synchronized, and the TCK side of the bridge sees the core reset through its own ``amb_rst_sync``. The TAP controller is the exception and resets straight from ``trst_n``,
-because it must follow TMS from the first TCK edge after the release. That release is a
-recovery-timing exception in the constraints.
+synchronized, and the TCK side of the bridge sees the core reset through its own
+``amb_rst_sync``. The TAP controller is the exception and resets straight from ``trst_n``, because
+it must follow TMS from the first TCK edge after the release. That release is a recovery-timing
+exception in the constraints.
 
 Partition
 ---------

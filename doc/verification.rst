@@ -700,9 +700,10 @@ and m49 (the corrected-response tie-off of a collar without ECC, which drives no
 equivalent by eqy with recipes that group no more than the module's own outputs, and each recipe
 was shown to fail on a planted real difference. m51 survived its first run and is killed by a case
 added to the ECC collar bench, and the access bench gained the scrub mode and start checks that
-kill m52. m45 to m48 have no shorter setting than the whole online bench, about 130 to 310 CPU
-seconds each. In the two-core ``.ci/run`` with scrubbing, ``make mutants`` gave 50 passed and 0
-failed in 1730 s and 3172 CPU seconds.
+kill m52. m45 to m48 ran the whole online bench in that run, about 130 to 310 CPU seconds each,
+and now run its ``ecc_whole`` harness alone (see the pairing table above). In the two-core
+``.ci/run`` with scrubbing, ``make mutants`` gave 50 passed and 0 failed in 1,730 s and 3,172 CPU
+seconds.
 
 Eight rows (m54 to m61) were drawn over the access network's lines: ``amb_sib.sv`` and
 ``amb_tap_network.sv`` whole, and the lines of ``amb_tap.sv`` and ``amb_tap_bridge.sv`` changed for

@@ -28,12 +28,12 @@ cover: smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --top amb_tap_network -G NUM_COLLARS=2 -G ACCESS_W=10 -G STATUS_W=2 amb_pkg.sv amb_sync.sv amb_sib.sv amb_tap_network.sv
-length: read_slang -D FORMAL -D CHECK_LENGTH --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
-path: read_slang -D FORMAL -D CHECK_PATH --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
-config: read_slang -D FORMAL -D CHECK_CONFIG --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
-payload: read_slang -D FORMAL -D CHECK_PAYLOAD --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
-key: read_slang -D FORMAL -D CHECK_KEY --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
-cover: read_slang -D FORMAL -D CHECK_COVER --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_check.sv amb_net_formal.sv
+length: read_slang -D FORMAL -D CHECK_LENGTH --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
+path: read_slang -D FORMAL -D CHECK_PATH --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
+config: read_slang -D FORMAL -D CHECK_CONFIG --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
+payload: read_slang -D FORMAL -D CHECK_PAYLOAD --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
+key: read_slang -D FORMAL -D CHECK_KEY --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
+cover: read_slang -D FORMAL -D CHECK_COVER --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
 hierarchy -top amb_net_formal
 proc
 flatten
@@ -55,5 +55,4 @@ prep -top amb_net_formal
 ../../rtl/hub/amb_sib.sv
 ../../rtl/hub/amb_tap_network.sv
 network/amb_net_tap.sv
-network/amb_net_check.sv
 network/amb_net_formal.sv

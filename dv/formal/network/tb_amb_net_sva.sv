@@ -14,119 +14,38 @@ module tb_amb_net_sva;
   localparam int unsigned BankLsb = NET_ROOT_SIBS;
   localparam int unsigned CollarLsb = NET_ROOT_SIBS + NET_MAX_BANKS;
   localparam int unsigned MaxLength = 3 + Banks + N * (1 + NET_RESULT_W) + STATUS_W + ACCESS_W;
-  localparam int unsigned LengthW = $clog2(MaxLength + 2);
 
-  // CLOCKS AND RESET
-  // One step of gclk per TCK edge, as in the proof
-  logic gclk;
-  logic tck;
-  logic checking;
-  logic trst_n;
+  // HARNESS
+  // The proof's harness with its checks as concurrent SVA, one step of gclk per TCK edge
+  logic                                     gclk;
+  logic                                     trst_n;
+  logic                                     tms;
+  logic                                     tdi;
+  logic [       IR_W-1:0]                   ir_value;
+  logic [   ACCESS_W-1:0]                   access_capture_value;
+  logic [   STATUS_W-1:0]                   status_capture_value;
+  logic [MAX_COLLARS-1:0][NET_RESULT_W-1:0] collar_result;
+  logic                                     track_go;
 
   initial begin
     gclk = 1'b0;
     forever #5 gclk = !gclk;
   end
 
-  initial begin
-    tck = 1'b0;
-    checking = 1'b0;
-  end
-
-  always @(posedge gclk) begin
-    tck      <= !tck;
-    checking <= 1'b1;
-  end
-
-  // CONTROLLER, DESIGN AND CHECKER
-  logic                                     tms;
-  logic                                     tdi;
-  logic [       IR_W-1:0]                   ir_value;
-  logic                                     tap_reset;
-  logic                                     dr_capture;
-  logic                                     dr_shift;
-  logic                                     dr_update;
-  logic                                     tdo;
-  logic                                     access_capture;
-  logic                                     access_start;
-  logic                                     access_key_error;
-  logic [   ACCESS_W-1:0]                   access_shift;
-  logic [   ACCESS_W-1:0]                   access_capture_value;
-  logic [   STATUS_W-1:0]                   status_capture_value;
-  logic [MAX_COLLARS-1:0][NET_RESULT_W-1:0] collar_result;
-  logic [       SibW-1:0]                   sib_open;
-  logic                                     track_go;
-  logic [    LengthW-1:0]                   path_length;
-  logic                                     tracking;
-  logic [    LengthW-1:0]                   track_count;
-  logic                                     access_flag;
-
-  amb_net_tap u_tap (
-      .tck       (tck),
-      .trst_n    (trst_n),
-      .tms       (tms),
-      .ir_value  (ir_value),
-      .state     (),
-      .network   (),
-      .tap_reset (tap_reset),
-      .dr_capture(dr_capture),
-      .dr_shift  (dr_shift),
-      .dr_update (dr_update)
-  );
-
-  amb_tap_network #(
+  amb_net_formal #(
       .NUM_COLLARS(N),
       .ACCESS_W   (ACCESS_W),
       .STATUS_W   (STATUS_W)
-  ) dut (
-      .tck                 (tck),
+  ) u_net (
+      .gclk                (gclk),
       .trst_n              (trst_n),
-      .tap_reset           (tap_reset),
-      .dr_capture          (dr_capture),
-      .dr_shift            (dr_shift),
-      .dr_update           (dr_update),
+      .tms                 (tms),
       .tdi                 (tdi),
-      .tdo                 (tdo),
-      .access_capture      (access_capture),
-      .access_start        (access_start),
-      .access_key_error    (access_key_error),
-      .access_shift        (access_shift),
+      .ir_value            (ir_value),
       .access_capture_value(access_capture_value),
       .status_capture_value(status_capture_value),
       .collar_result       (collar_result),
-      .sib_open            (sib_open)
-  );
-
-  amb_net_check #(
-      .NUM_COLLARS(N),
-      .ACCESS_W   (ACCESS_W),
-      .STATUS_W   (STATUS_W)
-  ) u_check (
-      .gclk                (gclk),
-      .checking            (checking),
-      .tck                 (tck),
-      .trst_n              (trst_n),
-      .tap_reset           (tap_reset),
-      .dr_capture          (dr_capture),
-      .dr_shift            (dr_shift),
-      .dr_update           (dr_update),
-      .tdi                 (tdi),
-      .tdo                 (tdo),
-      .access_capture      (access_capture),
-      .access_start        (access_start),
-      .access_key_error    (access_key_error),
-      .access_shift        (access_shift),
-      .access_capture_value(access_capture_value),
-      .status_capture_value(status_capture_value),
-      .sib_open            (sib_open),
-      .status_probe        (dut.status_shift),
-      .result_probe        (dut.result_shift),
-      .track_go            (track_go),
-      .path_length         (path_length),
-      .tracking            (tracking),
-      .track_count         (track_count),
-      .access_flag         (access_flag),
-      .result_flag         ()
+      .track_go            (track_go)
   );
 
   // HOST
@@ -144,21 +63,21 @@ module tb_amb_net_sva;
   function automatic void build_path();
     roles.delete();
     roles.push_back(RoleSib + 0);
-    if (sib_open[0]) begin
+    if (u_net.sib_open[0]) begin
       for (int b = 0; b < int'(Banks); b++) begin
         roles.push_back(RoleSib + int'(BankLsb) + b);
-        if (sib_open[BankLsb+b]) begin
+        if (u_net.sib_open[BankLsb+b]) begin
           for (int c = b * NET_BANK_SIZE; c < int'(N) && c < (b + 1) * NET_BANK_SIZE; c++) begin
             roles.push_back(RoleSib + int'(CollarLsb) + c);
-            if (sib_open[CollarLsb+c]) repeat (NET_RESULT_W) roles.push_back(RoleOther);
+            if (u_net.sib_open[CollarLsb+c]) repeat (NET_RESULT_W) roles.push_back(RoleOther);
           end
         end
       end
     end
     roles.push_back(RoleSib + 1);
-    if (sib_open[1]) repeat (STATUS_W) roles.push_back(RoleOther);
+    if (u_net.sib_open[1]) repeat (STATUS_W) roles.push_back(RoleOther);
     roles.push_back(RoleSib + 2);
-    if (sib_open[2]) for (int k = 0; k < int'(ACCESS_W); k++) roles.push_back(RoleAccess + k);
+    if (u_net.sib_open[2]) for (int k = 0; k < int'(ACCESS_W); k++) roles.push_back(RoleAccess + k);
   endfunction
 
   function automatic bit pick_bit(int role, bit start, bit key_right);
@@ -184,7 +103,7 @@ module tb_amb_net_sva;
     if ($urandom_range(99) < 5) begin
       for (int c = 0; c < int'(N); c++) collar_result[c] = NET_RESULT_W'($urandom());
     end
-    @(negedge tck);
+    @(negedge u_net.tck);
   endtask
 
   task automatic tms_reset();
@@ -256,30 +175,34 @@ module tb_amb_net_sva;
   logic closing;  // a start in Update-DR with the access SIB open
 
   always @(posedge gclk) begin
-    sib_open_q <= sib_open;
-    if (checking) begin
-      if (tracking && track_count == path_length) begin
-        lengths_checked[path_length] <= 1'b1;
+    sib_open_q <= u_net.sib_open;
+    if (u_net.checking) begin
+      if (u_net.tracking && u_net.track_count == u_net.path_length) begin
+        lengths_checked[u_net.path_length] <= 1'b1;
         length_checks <= length_checks + 1;
       end
       // The next step is the rising edge that leaves Capture-DR or the falling edge in Update-DR.
-      if (!tck && dr_capture && u_check.result_reach != '0) result_captures <= result_captures + 1;
-      closing <= 1'b0;
-      if (tck && dr_update) begin
-        if (access_start) starts <= starts + 1;
-        if (access_key_error) key_errors <= key_errors + 1;
-        closing <= access_start && sib_open[2];
+      if (!u_net.tck && u_net.dr_capture && u_net.result_reach != '0) begin
+        result_captures <= result_captures + 1;
       end
-      if (closing && !sib_open[2]) closing_starts <= closing_starts + 1;
+      closing <= 1'b0;
+      if (u_net.tck && u_net.dr_update) begin
+        if (u_net.access_start) starts <= starts + 1;
+        if (u_net.access_key_error) key_errors <= key_errors + 1;
+        closing <= u_net.access_start && u_net.sib_open[2];
+      end
+      if (closing && !u_net.sib_open[2]) closing_starts <= closing_starts + 1;
       // Update-DR with the tracked bit in a SIB or in REG_ACCESS, as the twin's own checks see it
-      update_q <= dr_update;
-      if (!tck && update_q && u_check.sib_at_track != '0) sib_loads <= sib_loads + 1;
-      if (tck && dr_update && u_check.track_on_path && access_flag
-          && u_check.track_bit >= u_check.access_bit) begin
+      update_q <= u_net.dr_update;
+      if (!u_net.tck && update_q && u_net.sib_at_track != '0) sib_loads <= sib_loads + 1;
+      if (u_net.tck && u_net.dr_update && u_net.track_on_path && u_net.access_flag
+          && u_net.track_bit >= u_net.access_bit) begin
         payload_checks <= payload_checks + 1;
       end
-      if (trst_n && (sib_open_q & ~sib_open) != '0 && !tap_reset) closes <= closes + 1;
-      if (trst_n && tap_reset && sib_open_q != '0 && sib_open == '0) tlr_open <= tlr_open + 1;
+      if (trst_n && (sib_open_q & ~u_net.sib_open) != '0 && !u_net.tap_reset) closes <= closes + 1;
+      if (trst_n && u_net.tap_reset && sib_open_q != '0 && u_net.sib_open == '0) begin
+        tlr_open <= tlr_open + 1;
+      end
     end
   end
 
@@ -311,7 +234,7 @@ module tb_amb_net_sva;
     open_pct = 60;
     start_pct = 50;
     key_pct = 60;
-    repeat (3) @(negedge tck);
+    repeat (3) @(negedge u_net.tck);
     trst_n = 1'b1;
     tms_reset();
     ir_scan(IR_NETWORK);
@@ -327,7 +250,7 @@ module tb_amb_net_sva;
         fork
           begin
             repeat ($urandom_range(2, 30)) @(negedge gclk);
-            if (sib_open != '0) trst_open++;
+            if (u_net.sib_open != '0) trst_open++;
             trst_n = 1'b0;
             repeat ($urandom_range(1, 4)) @(negedge gclk);
             trst_n = 1'b1;

@@ -16,7 +16,7 @@ path: mode prove
 config: mode prove
 key: mode prove
 cover: mode cover
-cover: depth 84
+cover: depth 90
 
 [engines]
 length: abc pdr
@@ -27,13 +27,13 @@ key: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions --top amb_tap_network -G NUM_COLLARS=2 -G ACCESS_W=10 -G STATUS_W=2 amb_pkg.sv amb_sync.sv amb_sib.sv amb_tap_network.sv
-length: read_slang -D FORMAL -D CHECK_LENGTH --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
-path: read_slang -D FORMAL -D CHECK_PATH --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
-config: read_slang -D FORMAL -D CHECK_CONFIG --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
-payload: read_slang -D FORMAL -D CHECK_PAYLOAD --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
-key: read_slang -D FORMAL -D CHECK_KEY --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
-cover: read_slang -D FORMAL -D CHECK_COVER --top amb_net_formal amb_pkg.sv amb_net_tap.sv amb_net_formal.sv
+read_slang --ignore-assertions --top amb_tap --top amb_tap_network -G NUM_COLLARS=2 -G ACCESS_W=10 -G STATUS_W=2 amb_pkg.sv amb_tap.sv amb_sync.sv amb_sib.sv amb_tap_network.sv
+length: read_slang -D FORMAL -D CHECK_LENGTH --top amb_net_formal amb_pkg.sv amb_net_formal.sv
+path: read_slang -D FORMAL -D CHECK_PATH --top amb_net_formal amb_pkg.sv amb_net_formal.sv
+config: read_slang -D FORMAL -D CHECK_CONFIG --top amb_net_formal amb_pkg.sv amb_net_formal.sv
+payload: read_slang -D FORMAL -D CHECK_PAYLOAD --top amb_net_formal amb_pkg.sv amb_net_formal.sv
+key: read_slang -D FORMAL -D CHECK_KEY --top amb_net_formal amb_pkg.sv amb_net_formal.sv
+cover: read_slang -D FORMAL -D CHECK_COVER --top amb_net_formal amb_pkg.sv amb_net_formal.sv
 hierarchy -top amb_net_formal
 proc
 flatten
@@ -54,5 +54,5 @@ prep -top amb_net_formal
 ../../rtl/common/amb_sync.sv
 ../../rtl/hub/amb_sib.sv
 ../../rtl/hub/amb_tap_network.sv
-network/amb_net_tap.sv
+../../rtl/hub/amb_tap.sv
 network/amb_net_formal.sv

@@ -165,7 +165,7 @@ network_sva() {
   sva_run "network_n${collars}_a$access" tb_amb_net_sva -GNUM_COLLARS="$collars" \
     -GACCESS_W="$access" -GSTATUS_W="$status" -GSEED="$seed" "$rtl/pkg/amb_pkg.sv" \
     "$rtl/common/amb_sync.sv" "$rtl/hub/amb_sib.sv" "$rtl/hub/amb_tap_network.sv" \
-    "$here/network/amb_net_tap.sv" "$here/network/amb_net_formal.sv" \
+    "$rtl/hub/amb_tap.sv" "$here/network/amb_net_formal.sv" \
     "$here/network/tb_amb_net_sva.sv"
 }
 for config in "3 4 1" "2 4 2" "16 8 3"; do

@@ -15,7 +15,6 @@ module amb_net_formal
     input logic                                     trst_n,
     input logic                                     tms,
     input logic                                     tdi,
-    input logic [       IR_W-1:0]                   ir_value,
     input logic [   ACCESS_W-1:0]                   access_capture_value,
     input logic [   STATUS_W-1:0]                   status_capture_value,
     input logic [MAX_COLLARS-1:0][NET_RESULT_W-1:0] collar_result,
@@ -46,37 +45,40 @@ module amb_net_formal
   end
 `endif
 
-  // CONTROLLER
-  logic tap_reset;
-  logic dr_capture;
-  logic dr_shift;
-  logic dr_update;
-
-  amb_net_tap u_tap (
-      .*,
-      .state  (),
-      .network()
-  );
-
-  // DESIGN UNDER PROOF
+  // CONTROLLER AND DESIGN UNDER PROOF
   logic                tdo;
+  logic                tap_reset;
+  logic                dr_capture;
+  logic                dr_shift;
+  logic                dr_update;
+  logic                network_tdo;
   logic                access_capture;
   logic                access_start;
   logic                access_key_error;
   logic [ACCESS_W-1:0] access_shift;
   logic [    SibW-1:0] sib_open;
 
-  // The proof script elaborates the network on its own, without its concurrent assertions, with
-  // the parameters of this harness, so it is named bare there.
+  amb_tap u_tap (
+      .*,
+      .tdo_en()
+  );
+
+  // The proof script elaborates the controller and the network on their own, without their
+  // concurrent assertions and with the parameters of this harness, so the network is named bare
+  // there.
 `ifdef FORMAL
-  amb_tap_network dut (.*);
+  amb_tap_network dut (
+      .*,
+      .tdo(network_tdo)
+  );
 `else
   amb_tap_network #(
       .NUM_COLLARS(N),
       .ACCESS_W   (ACCESS_W),
       .STATUS_W   (STATUS_W)
   ) dut (
-      .*
+      .*,
+      .tdo(network_tdo)
   );
 `endif
 
@@ -308,8 +310,9 @@ module amb_net_formal
   // (c) key
   logic p_start;
   logic p_key_error;
-  // (d) length
+  // (d) length, at the network's TDO end and at the TDO pin
   logic p_length;
+  logic p_tdo;
   // Update-DR finds the tracked bit where it stands in REG_ACCESS
   logic p_payload;
 
@@ -346,7 +349,8 @@ module amb_net_formal
     p_start = access_start == (dr_update && access_flag && start_bit && key_right);
     p_key_error = access_key_error == (dr_update && access_flag && start_bit && !key_right);
 
-    p_length = !(tracking && track_count == path_length) || tdo == track_value;
+    p_length = !(tracking && track_count == path_length) || network_tdo == track_value;
+    p_tdo = !(fall && dr_shift && tracking && track_count == path_length) || tdo == track_value;
 
     p_payload = 1'b1;
     for (int k = 0; k < int'(ACCESS_W); k++) begin
@@ -378,14 +382,15 @@ module amb_net_formal
       assert (p_key_error);
 `elsif CHECK_LENGTH
       assert (p_length);
+      assert (p_tdo);
 `elsif CHECK_PAYLOAD
       assert (p_payload);
 `elsif CHECK_COVER
-      // A collar result shifting on the path, a rejected key, and the tracked bit at TDO through
-      // an open result
+      // A collar result shifting on the path, a rejected key, and the tracked bit at the TDO pin
+      // through an open result
       cover (result_flag[N-1] && dr_shift);
       cover (access_key_error);
-      cover (tracking && track_count == path_length && result_flag[0]);
+      cover (fall && dr_shift && tracking && track_count == path_length && result_flag[0]);
 `endif
     end
   end
@@ -492,7 +497,10 @@ module amb_net_formal
   end
   a_length :
   assert property (@(posedge gclk) disable iff (!checking)
-    tracking && track_count == path_length |-> tdo == track_value);
+    tracking && track_count == path_length |-> network_tdo == track_value);
+  a_tdo :
+  assert property (@(posedge gclk) disable iff (!checking)
+    $fell(tck) && dr_shift && tracking && track_count == path_length |-> tdo == track_value);
 `endif
 
 endmodule

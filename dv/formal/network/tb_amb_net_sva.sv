@@ -21,7 +21,6 @@ module tb_amb_net_sva;
   logic                                     trst_n;
   logic                                     tms;
   logic                                     tdi;
-  logic [       IR_W-1:0]                   ir_value;
   logic [   ACCESS_W-1:0]                   access_capture_value;
   logic [   STATUS_W-1:0]                   status_capture_value;
   logic [MAX_COLLARS-1:0][NET_RESULT_W-1:0] collar_result;
@@ -41,7 +40,6 @@ module tb_amb_net_sva;
       .trst_n              (trst_n),
       .tms                 (tms),
       .tdi                 (tdi),
-      .ir_value            (ir_value),
       .access_capture_value(access_capture_value),
       .status_capture_value(status_capture_value),
       .collar_result       (collar_result),
@@ -113,13 +111,11 @@ module tb_amb_net_sva;
 
   // From Run-Test/Idle back to it
   task automatic ir_scan(input logic [IR_W-1:0] code);
-    ir_value = code;
     cycle(1'b1, 1'b0);
     cycle(1'b1, 1'b0);
     cycle(1'b0, 1'b0);
     cycle(1'b0, 1'b0);
-    repeat (IR_W - 1) cycle(1'b0, 1'($urandom()));
-    cycle(1'b1, 1'($urandom()));
+    for (int i = 0; i < int'(IR_W); i++) cycle(i == int'(IR_W) - 1, code[i]);
     cycle(1'b1, 1'b0);
     cycle(1'b0, 1'b0);
   endtask
@@ -161,6 +157,7 @@ module tb_amb_net_sva;
   // COVERAGE
   logic [MaxLength:0] lengths_checked;
   int unsigned length_checks;
+  int unsigned tdo_checks;
   int unsigned starts;
   int unsigned key_errors;
   int unsigned closing_starts;
@@ -171,15 +168,18 @@ module tb_amb_net_sva;
   int unsigned sib_loads;
   int unsigned payload_checks;
   logic update_q;
+  logic tck_q;
   logic [SibW-1:0] sib_open_q;
   logic closing;  // a start in Update-DR with the access SIB open
 
   always @(posedge gclk) begin
     sib_open_q <= u_net.sib_open;
+    tck_q <= u_net.tck;
     if (u_net.checking) begin
       if (u_net.tracking && u_net.track_count == u_net.path_length) begin
         lengths_checked[u_net.path_length] <= 1'b1;
         length_checks <= length_checks + 1;
+        if (tck_q && !u_net.tck && u_net.dr_shift) tdo_checks <= tdo_checks + 1;
       end
       // The next step is the rising edge that leaves Capture-DR or the falling edge in Update-DR.
       if (!u_net.tck && u_net.dr_capture && u_net.result_reach != '0) begin
@@ -214,6 +214,7 @@ module tb_amb_net_sva;
     void'($urandom(SEED));
     lengths_checked = '0;
     length_checks = 0;
+    tdo_checks = 0;
     starts = 0;
     key_errors = 0;
     closing_starts = 0;
@@ -226,7 +227,6 @@ module tb_amb_net_sva;
     trst_n = 1'b0;
     tms = 1'b1;
     tdi = 1'b0;
-    ir_value = IR_NETWORK;
     track_go = 1'b0;
     access_capture_value = '0;
     status_capture_value = '0;
@@ -278,16 +278,16 @@ module tb_amb_net_sva;
     end
     if ($countones(
             lengths_checked
-        ) < 8 || !lengths_checked[MaxLength] || starts < 10 || key_errors < 10 || closing_starts ==
+        ) < 8 || !lengths_checked[MaxLength] || tdo_checks < 10 || starts < 10 || key_errors < 10 || closing_starts ==
             0 || result_captures < 10 || closes < 10 || trst_open == 0 || tlr_open == 0) begin
       $display(
-          "TEST FAILED tb_amb_net_sva: too little covered, lengths %0d (full %0d), starts %0d, key errors %0d, starts closing the SIB %0d, result captures %0d, closes %0d, trst_n open %0d, TLR open %0d, SIB loads %0d, payload checks %0d",
-          $countones(lengths_checked), lengths_checked[MaxLength], starts, key_errors,
+          "TEST FAILED tb_amb_net_sva: too little covered, lengths %0d (full %0d), TDO pin checks %0d, starts %0d, key errors %0d, starts closing the SIB %0d, result captures %0d, closes %0d, trst_n open %0d, TLR open %0d, SIB loads %0d, payload checks %0d",
+          $countones(lengths_checked), lengths_checked[MaxLength], tdo_checks, starts, key_errors,
           closing_starts, result_captures, closes, trst_open, tlr_open, sib_loads, payload_checks);
     end else begin
       $display(
-          "TEST PASSED tb_amb_net_sva N=%0d ACCESS_W=%0d STATUS_W=%0d: %0d scans, %0d lengths checked %0d times, starts %0d, key errors %0d, starts closing the SIB %0d, result captures %0d, closes %0d, resets with segments open %0d trst_n %0d TLR, SIB loads %0d, payload checks %0d",
-          N, ACCESS_W, STATUS_W, SCANS, $countones(lengths_checked), length_checks, starts,
+          "TEST PASSED tb_amb_net_sva N=%0d ACCESS_W=%0d STATUS_W=%0d: %0d scans, %0d lengths checked %0d times, %0d at the TDO pin, starts %0d, key errors %0d, starts closing the SIB %0d, result captures %0d, closes %0d, resets with segments open %0d trst_n %0d TLR, SIB loads %0d, payload checks %0d",
+          N, ACCESS_W, STATUS_W, SCANS, $countones(lengths_checked), length_checks, tdo_checks, starts,
           key_errors, closing_starts, result_captures, closes, trst_open, tlr_open, sib_loads,
           payload_checks);
     end

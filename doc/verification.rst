@@ -752,12 +752,12 @@ proof states its depth, and an undecided proof counts as a failure.
   The ECC code proofs cover every data value, and the port proofs use free data. Cover tasks show a
   write-back, a dropped write-back and a demand scrub within 10 steps.
 * Access network, two collars in one bank, with REG_ACCESS cut to 10 bits (start, key and write)
-  and STATUS to 2 bits (the ``ACCESS_W`` and ``STATUS_W`` parameters of ``amb_tap_network``). A
-  copy of the 1149.1 controller in the harness turns a free TMS into the Test-Logic-Reset,
-  Capture-DR, Shift-DR and Update-DR strobes, any instruction can arrive at Update-IR, and
-  ``trst_n``, TDI, the capture values and the collar results are free after the first step. Each
-  solver step is one TCK edge, so the capture and shift at the rising edge and the update at the
-  falling edge take turns as in the RTL. The checker computes the expected path of a scan from
+  and STATUS to 2 bits (the ``ACCESS_W`` and ``STATUS_W`` parameters of ``amb_tap_network``). The
+  harness drives the network through the TAP controller of the design (``amb_tap``), so NETWORK
+  has to be shifted into the instruction register from TDI before the network sees a strobe, and
+  ``trst_n``, TMS, TDI, the capture values and the collar results are free after the first step.
+  Each solver step is one TCK edge, so the capture and shift at the rising edge and the update and
+  the TDO flop at the falling edge take turns as in the RTL. The checker computes the expected path of a scan from
   ``sib_open`` at Capture-DR by the specification's rule, never from the design. Five proofs, all
   unbounded (abc pdr):
 
@@ -770,13 +770,14 @@ proof states its depth, and an undecided proof counts as a failure.
     Test-Logic-Reset, and its bits outside the build stay 0.
   - Key: the start is exactly Update-DR with the REG_ACCESS flag, start 1 and key 0x4B, and the key
     error exactly the same with any other key.
-  - Length: a free bit shifted in at any shift of a scan is at TDO after exactly as many shifts as
-    the path is long, Pause-DR included, for every SIB configuration.
+  - Length: a free bit shifted in at any shift of a scan is at the network's TDO end after exactly
+    as many shifts as the path is long, Pause-DR included, for every SIB configuration, and the
+    controller's TDO pin carries it from the next falling edge in Shift-DR.
   - Payload: in Update-DR, when that bit stands in REG_ACCESS by the specification's scan bit
     positions, the payload bit there holds it.
 
-  A cover task (depth 84) reaches a collar result shifting on the path, a rejected key and the
-  tracked bit at TDO through an open result. The STATUS and result shift flops are not visible at
+  A cover task (depth 90) reaches a collar result shifting on the path, a rejected key and the
+  tracked bit at the TDO pin through an open result. The STATUS and result shift flops are not visible at
   the network's ports, so the proof script connects the checker to ``status_shift`` and
   ``result_shift`` after flattening, and a rename of either stops the run with an error.
   ``tb_amb_net_sva`` runs the same properties as concurrent SVA on the two-collar network and on a
@@ -789,8 +790,26 @@ proof states its depth, and an undecided proof counts as a failure.
   closed by Test-Logic-Reset, a key bit ignored, and a shift multiplexer that skips a flop). Two
   SIB faults pass and are equivalent: an update without the SIB's own flag, and an update also in
   Capture-DR, because a SIB's shift flop equals its update flop whenever it is off the path. The
-  controller's falling-edge TDO flop, the bridge, and the collar result synchronizer with its
-  agreement rule are outside these proofs.
+  bridge and the values that the collar result synchronizer passes on, with its agreement rule,
+  are outside these proofs.
+
+  With the design's own controller in the harness, these deliberate test bugs were applied to a
+  scratch copy as well:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Test bug
+       - Fails
+     * - ``amb_tap`` TDO flop on the rising edge of TCK
+       - length (TDO pin), twin ``a_tdo``
+     * - ``amb_tap`` TDO from the IDCODE and BYPASS register under NETWORK
+       - length (TDO pin), twin ``a_tdo``
+     * - ``amb_sib`` shift stage taking TDI when open and the segment when closed
+       - length (both ends), twin ``a_sib_load``
+     * - ``amb_tap_network`` REG_ACCESS captured by the access SIB's on-path flag instead of its
+         update flop
+       - path (``p_access_capture``), twin ``a_access_capture``
 
 Results and depths are in the README's measured results.
 

@@ -1217,6 +1217,327 @@ class amb_test_net_scan_time extends amb_network_test;
   endtask
 endclass
 
+// WRONG KEYS ON WHOLE SCANS
+// A start with any value but the key in bits 8:1, on a scan of the path's own length, performs
+// nothing and is a rejected start. The next capture shows rejected and error, an outstanding
+// access goes on, the report waits across scans without REG_ACCESS and across other
+// instructions, a TAP reset of either kind clears it and a core reset alone keeps it.
+class amb_test_net_wrong_key extends amb_network_test;
+  function amb_net_cfg_t access_open();
+    return net.with_roots(net.sib[NET_SIB_COLLAR], net.sib[NET_SIB_STATUS], 1'b1);
+  endfunction
+
+  // One start with a wrong key; the scan loads next, which may close the access SIB
+  task automatic wrong_start(input logic [NET_KEY_W-1:0] key, input bit write,
+                             input amb_net_cfg_t next, input string what);
+    amb_net_bits_t dout;
+    logic [15:0] addr = write ? REG_WALK_BASE : REG_ID;
+    check(key != NET_ACCESS_KEY, {what, ": trial not as planned, the key is right"});
+    net_scan(next, net.payload(1'b1, write, addr, 32'h0000_0BAD, key), what, dout);
+    check(net.key_error(net.last_payload, net.last_payload_known) == NET_YES, $sformatf(
+          "%s: the model does not see a rejected start (payload 0x%015h)", what,
+          net.last_payload));
+    wait_clk(ANSWERED);
+    watch_expect({what, ", APB side"});
+  endtask
+
+  // Rejected start, then the capture that reports it and one that shows it cleared
+  task automatic trial(input logic [NET_KEY_W-1:0] key, input bit write);
+    amb_net_bits_t dout;
+    string what = $sformatf("%s start with key 0x%02h", pick(write, "write", "read"), key);
+    open_to(access_open(), what);
+    expect_access_idle();
+    wrong_start(key, write, net.current(), what);
+    access_expect(1'b0, 1'b1, 1'b1, 1'b0);
+    net_scan(net.current(), '0, {what, ", capture"}, dout);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout, 1);
+  endtask
+
+  // A wrong key in the scan right after a start: the first access is performed once, the second
+  // never, and the capture that follows holds the rejection (with the result if it was not held
+  // at the second scan's capture)
+  task automatic outstanding_trial();
+    amb_net_bits_t dout;
+    amb_net_access_t seen;
+    string what = "wrong key while a write is outstanding";
+    open_to(access_open(), what);
+    reg_write_ok(REG_WALK_BASE, 32'h0000_0031);
+    start_access(1'b1, REG_WALK_BASE, 32'h0000_0032, {what, ", start"}, net.current());
+    access_expect(1'b0, 1'b0, 1'b0, 1'b0, '0, 1'b1);  // the result may be held already
+    net_scan(net.current(), net.payload(1'b1, 1'b1, REG_WALK_BASE, 32'h0000_0033,
+                                        NET_ACCESS_KEY ^ 8'h10), {what, ", wrong key"}, dout);
+    seen = seen_access(dout);
+    wait_clk(ANSWERED);
+    reg_expect(REG_WALK_BASE, 32'h0000_0032, '1, VIA_APB, {what, ", first write only"});
+    set_watch(REG_WALK_BASE, 32'h0000_0032);
+    info($sformatf("%s: the result %s held at the wrong key's capture", what,
+                   pick(seen[NET_OUT_READY] === 1'b1, "was", "was not")));
+    if (seen[NET_OUT_READY] === 1'b1) access_expect(1'b0, 1'b1, 1'b1, 1'b0);
+    else access_expect(1'b1, 1'b1, 1'b1, 1'b0, 32'h0);
+    net_scan(net.current(), '0, {what, ", capture"}, dout);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout);
+    watch_expect({what, ", at the end"});
+  endtask
+
+  // The rejection made in a scan that closes the access SIB waits across status scans, IDCODE
+  // and BYPASS until REG_ACCESS is captured again
+  task automatic waits_trial();
+    amb_net_bits_t dout;
+    amb_net_bits_t bits;
+    amb_net_access_t seen;
+    logic [31:0] idcode;
+    string what = "rejection across other scans and instructions";
+    open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
+    expect_access_idle();
+    wrong_start(8'h00, 1'b1, net.with_roots(1'b0, 1'b1, 1'b0), {what, ", closing scan"});
+    check(!net.access_on() && net.status_on(), {what, ": model did not close the access SIB"});
+    for (int k = 0; k < 2; k++) net_scan(net.current(), '0, {what, ", status scan"}, dout, 1);
+    env.tap.read_idcode(idcode);
+    check(idcode == cfg.idcode, $sformatf("%s: IDCODE 0x%08h", what, idcode));
+    env.tap.select_ir(IR_BYPASS);
+    env.tap.dr_scan(8, env.tap.bits_of(64'h5A, 8), bits);
+    check(env.tap.word_of(bits) == 64'hB4, $sformatf("%s: BYPASS shifted out 0x%02h", what,
+                                                      env.tap.word_of(bits)));
+    access_expect(1'b0, 1'b1, 1'b1, 1'b0);
+    capture_access({what, ", first capture"}, seen);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout);
+  endtask
+
+  // A TAP reset of either kind after the rejection clears the flag and its error bit
+  task automatic tap_reset_trial(input bit by_trst);
+    amb_net_access_t seen;
+    string what = $sformatf("rejection, then %s", pick(by_trst, "trst_n", "Test-Logic-Reset"));
+    open_to(access_open(), what);
+    expect_access_idle();
+    wrong_start(NET_ACCESS_KEY ^ 8'h80, 1'b0, net.current(), what);
+    if (by_trst) env.tap.trst_pulse();
+    else env.tap.tms_reset();
+    check(net.length() == 3, {what, ": model not reset"});
+    expect_access_idle();
+    capture_access({what, ", capture after the reset"}, seen);
+  endtask
+
+  // A core reset alone after the rejection keeps the flag and its error bit
+  task automatic core_reset_trial();
+    amb_net_bits_t dout;
+    string what = "rejection, then a core reset";
+    open_to(access_open(), what);
+    expect_access_idle();
+    wrong_start(NET_ACCESS_KEY ^ 8'h01, 1'b1, net.current(), what);
+    env.core_reset(20);
+    wait_clk(40);
+    access_expect(1'b0, 1'b1, 1'b1, 1'b0);
+    net_scan(net.current(), '0, {what, ", capture after the reset"}, dout);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout);
+  endtask
+
+  virtual task body();
+    logic [NET_KEY_W-1:0] keys[$];
+    logic [NET_KEY_W-1:0] reversed;
+    logic [31:0] rdata;
+    bind_model();
+    watch_take();
+    for (int unsigned i = 0; i < NET_KEY_W; i++) reversed[i] = NET_ACCESS_KEY[NET_KEY_W-1-i];
+    reg_write_ok(REG_WALK_BASE, 32'h0000_0013);
+    set_watch(REG_WALK_BASE, 32'h0000_0013);
+
+    // Every one-bit error, all zeros, all ones, the complement, the bit-reversed key and both
+    // one-place rotations
+    for (int unsigned k = 0; k < NET_KEY_W; k++) keys.push_back(NET_ACCESS_KEY ^ (8'h01 << k));
+    keys.push_back(8'h00);
+    keys.push_back(8'hFF);
+    keys.push_back(~NET_ACCESS_KEY);
+    keys.push_back(reversed);
+    keys.push_back({NET_ACCESS_KEY[6:0], NET_ACCESS_KEY[7]});
+    keys.push_back({NET_ACCESS_KEY[0], NET_ACCESS_KEY[7:1]});
+    foreach (keys[k]) trial(keys[k], k % 2 == 0);
+
+    outstanding_trial();
+    waits_trial();
+    tap_reset_trial(1'b1);
+    tap_reset_trial(1'b0);
+
+    // The key still opens an access
+    net_access(1'b1, REG_WALK_BASE, 32'h0000_0021, rdata, "write with the key");
+    set_watch(REG_WALK_BASE, 32'h0000_0021);
+    watch_expect("at the end");
+    core_reset_trial();
+  endtask
+endclass
+
+// SIB RULES AWAY FROM THE ACCESS SEGMENT
+// A TAP reset away from Shift-DR closes SIBs that sit under closed parents, a scan that closes a
+// parent still updates the SIBs that were on its path, the scan that opens the collar SIB leaves
+// the bank SIBs as they were, a lost report waits across other scans and instructions, and a core
+// reset in the middle of Shift-DR leaves the scan and the configuration alone.
+class amb_test_net_sib_rules extends amb_network_test;
+  int unsigned banks;
+
+  function int unsigned bank_end(input int unsigned b);
+    return (b + 1) * NET_BANK_SIZE < cfg.num_collars ? (b + 1) * NET_BANK_SIZE : cfg.num_collars;
+  endfunction
+
+  // Inner SIBs open under a closed bank SIB and under the closed collar SIB, then a TAP reset in
+  // Run-Test/Idle; reopening the parents shows every inner SIB closed
+  task automatic reset_off_path(input bit by_trst);
+    amb_net_bits_t dout;
+    amb_net_cfg_t target;
+    string what = $sformatf("%s with inner SIBs open under closed parents", pick(
+                            by_trst, "trst_n", "Test-Logic-Reset"));
+    open_to(net.all_results(1'b1, 1'b0), what);
+    target = net.current();
+    target[net.bank_sib(0)] = 1'b0;
+    net_scan(target, '0, {what, ", close bank 0"}, dout);
+    net_scan(net.with_roots(1'b0, 1'b1, 1'b0), '0, {what, ", close the collar SIB"}, dout, 1);
+    check(net.sib[net.collar_sib(0)] && !net.sib[net.bank_sib(0)] && !net.sib[NET_SIB_COLLAR] &&
+          (banks < 2 || net.sib[net.bank_sib(1)]), {what, ": trial not as planned"});
+    if (by_trst) env.tap.trst_pulse();
+    else env.tap.tms_reset();
+    check(net.current() == '0, {what, ": model not reset"});
+
+    // The collar SIB, then every bank SIB, then the captures of the collar SIBs
+    net_scan(net.with_roots(1'b1, 1'b0, 1'b0), '0, {what, ", reopen the collar SIB"}, dout, 2);
+    target = net.current();
+    for (int unsigned b = 0; b < banks; b++) target[net.bank_sib(b)] = 1'b1;
+    net_scan(target, '0, {what, ", bank SIBs closed, open them"}, dout, 2);
+    net_scan(net.current(), '0, {what, ", collar SIBs closed"}, dout, 2);
+    check(net.length() == 3 + banks + cfg.num_collars, $sformatf(
+          "%s: path %0d after reopening, expected %0d", what, net.length(),
+          3 + banks + cfg.num_collars));
+  endtask
+
+  // A scan that closes a bank SIB changes the collar SIBs of that bank in the same scan, and one
+  // that closes the collar SIB reopens that bank and changes the other banks' collar SIBs
+  task automatic closing_updates();
+    amb_net_bits_t dout;
+    amb_net_cfg_t target;
+    amb_net_cfg_t inner;
+    string what = "scans that close a parent and change its segment";
+    open_to(net.all_results(1'b0, 1'b0), what);
+    target = net.current();
+    target[net.bank_sib(0)] = 1'b0;
+    for (int unsigned c = 0; c < bank_end(0); c++) target[net.collar_sib(c)] = c % 2 == 1;
+    net_scan(target, '0, {what, ", close bank 0"}, dout);
+    check(net.current() == target, {what, ": model did not take the closing scan of bank 0"});
+
+    target = net.current();
+    target[NET_SIB_COLLAR] = 1'b0;
+    target[net.bank_sib(0)] = 1'b1;
+    for (int unsigned b = 1; b < banks; b++)
+      for (int unsigned c = b * NET_BANK_SIZE; c < bank_end(b); c++)
+        target[net.collar_sib(c)] = c % 3 != 0;
+    if (banks > 1) target[net.bank_sib(banks-1)] = 1'b0;
+    net_scan(target, '0, {what, ", close the collar SIB"}, dout);
+    check(net.current() == target, {what, ": model did not take the closing scan of the collar SIB"});
+    inner = target;
+
+    // The segment comes back as the closing scans left it
+    net_scan(net.with_roots(1'b1, 1'b0, 1'b0), '0, {what, ", reopen the collar SIB"}, dout);
+    net_scan(net.current(), '0, {what, ", segment as left"}, dout, 2);
+    target = net.current();
+    target[net.bank_sib(banks-1)] = 1'b1;
+    net_scan(target, '0, {what, ", reopen the last bank"}, dout);
+    net_scan(net.current(), '0, {what, ", last bank as left"}, dout, 2);
+    inner[NET_SIB_COLLAR] = 1'b1;
+    inner[net.bank_sib(banks-1)] = 1'b1;
+    check(net.current() == inner, {what, ": model lost the inner configuration"});
+  endtask
+
+  // Every SIB closed, then a scan of 3 + B bits whose first B bits are ones, as a host would shift
+  // to open every bank with the collar SIB: the collar segment is not on that scan's path, so the
+  // ones leave at TDO and the bank SIBs stay closed
+  task automatic opening_scan();
+    amb_net_bits_t dout;
+    amb_net_bits_t din;
+    amb_net_bits_t sibs;
+    string what = "opening scan of the collar SIB with bank bits behind it";
+    env.tap.tms_reset();
+    din = new[banks];
+    foreach (din[i]) din[i] = 1'b1;
+    sibs = net.scan_bits(net.with_roots(1'b1, 1'b0, 1'b0), '0);
+    free_scan(concat(din, sibs), what, dout);
+    check(net.sib[NET_SIB_COLLAR] && net.length() == 3 + banks, {what, ": model not as planned"});
+    net_scan(net.current(), '0, {what, ", bank SIBs closed"}, dout, 2);
+  endtask
+
+  // A result held at the TAP side, dropped by Test-Logic-Reset with REG_ACCESS off the path; the
+  // lost report waits across IDCODE, BYPASS and scans without REG_ACCESS
+  task automatic lost_waits();
+    amb_net_bits_t dout;
+    amb_net_bits_t bits;
+    amb_net_access_t seen;
+    logic [31:0] idcode;
+    string what = "lost report across other scans and instructions";
+    open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
+    reg_write_ok(REG_WALK_BASE, 32'h0000_0051);
+    start_access(1'b1, REG_WALK_BASE, 32'h0000_0052, {what, ", start"}, net.with_roots(1'b0, 1'b1,
+                                                                                       1'b0));
+    wait_clk(ANSWERED);
+    reg_expect(REG_WALK_BASE, 32'h0000_0052, '1, VIA_APB, {what, ", performed"});
+    env.tap.tms_reset();
+    env.tap.read_idcode(idcode);
+    check(idcode == cfg.idcode, $sformatf("%s: IDCODE 0x%08h", what, idcode));
+    env.tap.select_ir(IR_BYPASS);
+    env.tap.dr_scan(8, env.tap.bits_of(64'hC3, 8), bits);
+    check(env.tap.word_of(bits) == 64'h86, $sformatf("%s: BYPASS shifted out 0x%02h", what,
+                                                      env.tap.word_of(bits)));
+    net_scan(net.with_roots(1'b1, 1'b1, 1'b0), '0, {what, ", 3-bit scan"}, dout, 1);
+    net_scan(net.current(), '0, {what, ", collar and status scan"}, dout);
+    access_expect(1'b0, 1'b0, 1'b0, 1'b1);
+    capture_access({what, ", first capture"}, seen);
+    expect_access_idle();
+    net_scan(net.current(), '0, {what, ", second capture"}, dout);
+    reg_expect(REG_WALK_BASE, 32'h0000_0052, '1, VIA_APB, {what, ", performed once"});
+  endtask
+
+  // rst_n falls in the middle of Shift-DR of a scan that opens every bank and collar SIB; the
+  // scan shifts and updates as usual, and the configuration stays through the reset
+  task automatic core_reset_in_scan();
+    amb_net_bits_t dout;
+    amb_net_cfg_t target;
+    bit in_shift = 1'b0;
+    int unsigned edges;
+    string what = "core reset in Shift-DR";
+    open_to(net.with_roots(1'b1, 1'b1, 1'b1), what);
+    target = net.all_results(1'b1, 1'b1);
+    target = net.step_toward(target);
+    edges = 3 + net.length() / 2;
+    fork
+      begin
+        repeat (edges) @(posedge env.vif.tck);
+        #1000;
+        in_shift = env.tap.pin_state == TS_SHIFT_DR;
+        env.vif.rst_n = 1'b0;
+      end
+    join_none
+    expect_access_idle();
+    net.status_unknown();
+    net_scan(target, '0, {what, ", scan opening the banks"}, dout);
+    check(in_shift && env.vif.rst_n === 1'b0, {what, ": rst_n did not fall inside Shift-DR"});
+    check(net.current() == target, {what, ": model did not take the scan"});
+    net_scan(net.step_toward(net.all_results(1'b1, 1'b1)), '0, {what, ", in reset"}, dout, 1);
+    env.release_core();
+    wait_clk(40);
+    net_scan(net.current(), '0, {what, ", after the reset"}, dout, 2);
+    check(net.reached(net.all_results(1'b1, 1'b1)), {what, ": configuration not reached"});
+  endtask
+
+  virtual task body();
+    banks = net_banks(int'(cfg.num_collars));
+    bind_model();
+    reset_off_path(1'b1);
+    reset_off_path(1'b0);
+    closing_updates();
+    opening_scan();
+    lost_waits();
+    core_reset_in_scan();
+  endtask
+endclass
+
 function automatic amb_test_base amb_network_test_create(string name);
   case (name)
     "net_random_config": begin
@@ -1249,6 +1570,14 @@ function automatic amb_test_base amb_network_test_create(string name);
     end
     "net_scan_time": begin
       amb_test_net_scan_time test = new();
+      return test;
+    end
+    "net_wrong_key": begin
+      amb_test_net_wrong_key test = new();
+      return test;
+    end
+    "net_sib_rules": begin
+      amb_test_net_sib_rules test = new();
       return test;
     end
     default: return null;

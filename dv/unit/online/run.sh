@@ -9,9 +9,9 @@ rtl=$root/rtl
 out=${BUILD_DIR:-$root/build}/unit_online
 seed=${SEED:-1}
 # BENCHES names the benches to run, by default both. HARNESSES names the port shapes that
-# tb_amb_online builds, by default all eight, for example HARNESSES="dual1 ecc_sp".
+# tb_amb_online builds, by default all eight, for example HARNESSES="dual1 ecc_sp". The bench
+# matches the names against its own harness table and stops its build on a name it lacks.
 benches=${BENCHES:-tb_amb_online tb_amb_online_ctrl}
-harness_names=(sp1 sp2 dual1 dual2 ecc_sp ecc_dual ecc_whole ecc_whole2)
 status=0
 
 port_sources=(
@@ -24,24 +24,27 @@ port_sources=(
 )
 ctrl_sources=("$rtl/hub/amb_online.sv" "$here/tb_amb_online_ctrl.sv")
 
-# HARNESS MASK
+# HARNESS SELECTION
 # Without HARNESSES the parameter keeps its default, so that make test and the mutant runner
-# build the same C++.
+# build the same C++. A name goes into a Verilator string parameter, so only word characters pass.
 if [ -n "${HARNESSES:-}" ]; then
-  mask=0
-  for name in $HARNESSES; do
-    bit=-1
-    for i in "${!harness_names[@]}"; do
-      [ "${harness_names[$i]}" = "$name" ] && bit=$i
-    done
-    if [ "$bit" -lt 0 ]; then
-      echo "FAIL HARNESSES: no harness '$name' (one of ${harness_names[*]})"
+  read -r -a harness_names <<<"$HARNESSES"
+  if [ "${#harness_names[@]}" -eq 0 ]; then
+    echo "FAIL HARNESSES names no harness"
+    exit 1
+  fi
+  for name in "${harness_names[@]}"; do
+    if ! [[ "$name" =~ ^[a-z0-9_]+$ ]]; then
+      echo "FAIL HARNESSES: '$name' is no harness name"
       exit 1
     fi
-    mask=$((mask | (1 << bit)))
   done
-  port_sources=(-GHARNESS_MASK="$mask" "${port_sources[@]}")
-  echo "tb_amb_online harnesses: $HARNESSES"
+  if ! [[ " $benches " == *" tb_amb_online "* ]]; then
+    echo "FAIL HARNESSES is set, but BENCHES leaves out tb_amb_online"
+    exit 1
+  fi
+  port_sources=(-GHARNESSES="\"${harness_names[*]}\"" "${port_sources[@]}")
+  echo "tb_amb_online harnesses: ${harness_names[*]}"
 fi
 
 # The testbench is not held to the RTL lint rules, so its warnings stay in the build log. The
@@ -51,7 +54,7 @@ run() {
   shift
   [[ " $benches " == *" $top "* ]] || return 0
   local dir=$out/$top
-  if ! amb_unit_build "$dir" "$top" -O0 -Wno-fatal -Wno-lint -Wno-style \
+  if ! amb_unit_build "$dir" "$top" -O0 -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL \
     --x-assign unique --x-initial unique -F rtl/pkg/pkg.f "$@"; then
     echo "FAIL $top: $amb_unit_error"
     status=1

@@ -2,8 +2,8 @@
 module tb_amb_online
   import amb_pkg::*;
 #(
-    // One bit per harness, in the order below; a cleared bit leaves that harness out of the build
-    parameter logic [7:0] HARNESS_MASK = 8'hff
+    // Keys of the harnesses to build, separated by spaces; empty builds all of them
+    parameter string HARNESSES = ""
 );
 
   localparam int unsigned Harnesses = 8;
@@ -30,6 +30,86 @@ module tb_amb_online
       with_whole_word(make_shape(64, 44, PORT_SP, 1, 2, 0, 0, 0, BIRA_NONE, 0)), ECC_D16
   );
 
+  // HARNESS TABLE
+  // Keys and names are packed strings, because Verilator takes no string member of a parameter
+  // struct as a constant.
+  typedef struct packed {
+    logic [15:0][7:0] key;  // HARNESSES selects by this
+    logic [31:0][7:0] name;  // prefix of the harness's messages
+    amb_shape_t shape;
+    int unsigned seed;
+    logic repair;
+    int unsigned cycles;
+  } harness_t;
+
+  localparam harness_t Table[Harnesses] = '{
+      '{"sp1", "sp_lat1_96x32", ShapeSp1, 21, 1'b0, 24000},
+      '{"sp2", "sp_lat2_128x72_repaired", ShapeSp2, 22, 1'b1, 24000},
+      '{"dual1", "1r1w_lat1_64x24_cam", ShapeDual1, 23, 1'b1, 24000},
+      '{"dual2", "1r1w_lat2_128x39_repaired", ShapeDual2, 24, 1'b1, 24000},
+      '{"ecc_sp", "ecc_sp_lat2_128x78_d32_repaired", ShapeEccSp, 25, 1'b1, 24000},
+      '{"ecc_dual", "ecc_1r1w_lat1_64x66_d16_cam", ShapeEccDual, 26, 1'b1, 16000},
+      '{"ecc_whole", "ecc_sp_lat1_64x72_d64_whole", ShapeEccWhole, 27, 1'b0, 16000},
+      '{"ecc_whole2", "ecc_sp_lat2_64x44_d16_whole", ShapeEccWhole2, 28, 1'b0, 12000}
+  };
+
+  // HARNESS SELECTION
+  // Word n of a list separated by spaces, or an empty string past its end
+  function automatic string word(string list, int n);
+    int start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list.getc(i) == " ") begin
+        if (i > start) begin
+          if (n == 0) return list.substr(start, i - 1);
+          n--;
+        end
+        start = i + 1;
+      end
+    end
+    return "";
+  endfunction
+
+  // Row of a key in the table, or -1
+  function automatic int row(string key);
+    for (int h = 0; h < Harnesses; h++) if (key == string'(Table[h].key)) return h;
+    return -1;
+  endfunction
+
+  function automatic string all_keys();
+    string keys = "";
+    for (int h = 0; h < Harnesses; h++) keys = {keys, (h > 0) ? " " : "", string'(Table[h].key)};
+    return keys;
+  endfunction
+
+  function automatic string unknown_key(string list);
+    for (int n = 0; word(list, n) != ""; n++) if (row(word(list, n)) < 0) return word(list, n);
+    return "";
+  endfunction
+
+  function automatic logic [Harnesses-1:0] selection(string list);
+    logic [Harnesses-1:0] built = (list == "") ? '1 : '0;
+    for (int n = 0; word(list, n) != ""; n++) begin
+      if (row(word(list, n)) >= 0) built[row(word(list, n))] = 1'b1;
+    end
+    return built;
+  endfunction
+
+  localparam logic [Harnesses-1:0] Built = selection(HARNESSES);
+  localparam string Unknown = unknown_key(HARNESSES);
+
+  // Elaboration stops, so a wrong key fails the build rather than running other shapes
+  if (Unknown != "") begin : g_unknown
+    $fatal(1, "HARNESSES: no harness '%s' (one of %s)", Unknown, all_keys());
+  end
+  if (Built == '0) begin : g_none
+    $fatal(1, "HARNESSES: '%s' selects no harness", HARNESSES);
+  end
+
+  // Again at time 0, for a build that takes the elaboration stop as a warning only
+  initial begin
+    if (Unknown != "") $fatal(1, "HARNESSES: no harness '%s' (one of %s)", Unknown, all_keys());
+  end
+
   logic clk;
   logic [Harnesses-1:0] done;
   int unsigned errors[Harnesses];
@@ -38,156 +118,25 @@ module tb_amb_online
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  if (HARNESS_MASK[0]) begin : g_sp1
-    tb_amb_online_harness #(
-        .SHAPE (ShapeSp1),
-        .SEED  (21),
-        .REPAIR(1'b0),
-        .CYCLES(24000),
-        .NAME  ("sp_lat1_96x32")
-    ) u_sp1 (
-        .clk       (clk),
-        .done      (done[0]),
-        .errors    (errors[0]),
-        .worst_wait(worst[0])
-    );
-  end else begin : g_sp1_off
-    assign done[0] = 1'b1;
-    assign errors[0] = 0;
-    assign worst[0] = 0;
-  end
-
-  if (HARNESS_MASK[1]) begin : g_sp2
-    tb_amb_online_harness #(
-        .SHAPE (ShapeSp2),
-        .SEED  (22),
-        .REPAIR(1'b1),
-        .CYCLES(24000),
-        .NAME  ("sp_lat2_128x72_repaired")
-    ) u_sp2 (
-        .clk       (clk),
-        .done      (done[1]),
-        .errors    (errors[1]),
-        .worst_wait(worst[1])
-    );
-  end else begin : g_sp2_off
-    assign done[1] = 1'b1;
-    assign errors[1] = 0;
-    assign worst[1] = 0;
-  end
-
-  if (HARNESS_MASK[2]) begin : g_dual1
-    tb_amb_online_harness #(
-        .SHAPE (ShapeDual1),
-        .SEED  (23),
-        .REPAIR(1'b1),
-        .CYCLES(24000),
-        .NAME  ("1r1w_lat1_64x24_cam")
-    ) u_dual1 (
-        .clk       (clk),
-        .done      (done[2]),
-        .errors    (errors[2]),
-        .worst_wait(worst[2])
-    );
-  end else begin : g_dual1_off
-    assign done[2] = 1'b1;
-    assign errors[2] = 0;
-    assign worst[2] = 0;
-  end
-
-  if (HARNESS_MASK[3]) begin : g_dual2
-    tb_amb_online_harness #(
-        .SHAPE (ShapeDual2),
-        .SEED  (24),
-        .REPAIR(1'b1),
-        .CYCLES(24000),
-        .NAME  ("1r1w_lat2_128x39_repaired")
-    ) u_dual2 (
-        .clk       (clk),
-        .done      (done[3]),
-        .errors    (errors[3]),
-        .worst_wait(worst[3])
-    );
-  end else begin : g_dual2_off
-    assign done[3] = 1'b1;
-    assign errors[3] = 0;
-    assign worst[3] = 0;
-  end
-
-  if (HARNESS_MASK[4]) begin : g_ecc_sp
-    tb_amb_online_harness #(
-        .SHAPE (ShapeEccSp),
-        .SEED  (25),
-        .REPAIR(1'b1),
-        .CYCLES(24000),
-        .NAME  ("ecc_sp_lat2_128x78_d32_repaired")
-    ) u_ecc_sp (
-        .clk       (clk),
-        .done      (done[4]),
-        .errors    (errors[4]),
-        .worst_wait(worst[4])
-    );
-  end else begin : g_ecc_sp_off
-    assign done[4] = 1'b1;
-    assign errors[4] = 0;
-    assign worst[4] = 0;
-  end
-
-  if (HARNESS_MASK[5]) begin : g_ecc_dual
-    tb_amb_online_harness #(
-        .SHAPE (ShapeEccDual),
-        .SEED  (26),
-        .REPAIR(1'b1),
-        .CYCLES(16000),
-        .NAME  ("ecc_1r1w_lat1_64x66_d16_cam")
-    ) u_ecc_dual (
-        .clk       (clk),
-        .done      (done[5]),
-        .errors    (errors[5]),
-        .worst_wait(worst[5])
-    );
-  end else begin : g_ecc_dual_off
-    assign done[5] = 1'b1;
-    assign errors[5] = 0;
-    assign worst[5] = 0;
-  end
-
-  if (HARNESS_MASK[6]) begin : g_ecc_whole
-    tb_amb_online_harness #(
-        .SHAPE (ShapeEccWhole),
-        .SEED  (27),
-        .REPAIR(1'b0),
-        .CYCLES(16000),
-        .NAME  ("ecc_sp_lat1_64x72_d64_whole")
-    ) u_ecc_whole (
-        .clk       (clk),
-        .done      (done[6]),
-        .errors    (errors[6]),
-        .worst_wait(worst[6])
-    );
-  end else begin : g_ecc_whole_off
-    assign done[6] = 1'b1;
-    assign errors[6] = 0;
-    assign worst[6] = 0;
-  end
-
-  if (HARNESS_MASK[7]) begin : g_ecc_whole2
-    tb_amb_online_harness #(
-        .SHAPE (ShapeEccWhole2),
-        .SEED  (28),
-        .REPAIR(1'b0),
-        .CYCLES(12000),
-        .NAME  ("ecc_sp_lat2_64x44_d16_whole")
-    ) u_ecc_whole2 (
-        .clk       (clk),
-        .done      (done[7]),
-        .errors    (errors[7]),
-        .worst_wait(worst[7])
-    );
-  end else begin : g_ecc_whole2_off
-    assign done[7] = 1'b1;
-    assign errors[7] = 0;
-    assign worst[7] = 0;
+  for (genvar h = 0; h < Harnesses; h++) begin : g_harness
+    if (Built[h]) begin : g_on
+      tb_amb_online_harness #(
+          .SHAPE (Table[h].shape),
+          .SEED  (Table[h].seed),
+          .REPAIR(Table[h].repair),
+          .CYCLES(Table[h].cycles),
+          .NAME  (string'(Table[h].name))
+      ) u_harness (
+          .clk       (clk),
+          .done      (done[h]),
+          .errors    (errors[h]),
+          .worst_wait(worst[h])
+      );
+    end else begin : g_off
+      assign done[h] = 1'b1;
+      assign errors[h] = 0;
+      assign worst[h] = 0;
+    end
   end
 
   initial begin
@@ -201,7 +150,7 @@ module tb_amb_online
       end
     join_any
     total = (&done) ? 0 : 1;
-    if (HARNESS_MASK == '0) begin
+    if (Built == '0) begin
       $display("ERROR no harness built");
       total++;
     end

@@ -585,11 +585,12 @@ seed or harness that kills it. The runner runs those settings first and the whol
 do not kill. A row with an equivalence proof runs only its settings, because the proof decides it
 (m42 runs one seed of build 0, where its proof is, and m28, m40, m44 and m49 run the online
 controller bench, which builds in seconds, instead of the port harnesses). The online bench script
-takes ``HARNESSES`` (``sp1``, ``sp2``, ``dual1``, ``dual2``, ``ecc_sp``, ``ecc_dual``, ``ecc_whole``,
-``ecc_whole2``), which builds ``tb_amb_online`` with only those port shapes, and the ECC report
-bench script takes ``BENCHES``. Every online row and m51 were paired by applying each row to a
-copy the way the runner does and trying the shapes cheapest first, keeping the first whose own
-failure report killed it:
+passes ``HARNESSES`` (``sp1``, ``sp2``, ``dual1``, ``dual2``, ``ecc_sp``, ``ecc_dual``, ``ecc_whole``,
+``ecc_whole2``) to ``tb_amb_online`` as a string parameter. The bench looks each name up in its own
+harness table and builds only those port shapes, and a name that the table lacks stops the build
+with ``$fatal``. The ECC report bench script takes ``BENCHES``. Every online row and m51 were
+paired by applying each row to a copy the way the runner does and trying the shapes cheapest
+first, keeping the first whose own failure report killed it:
 
 ========  =====================================  ===================  ==================
 Rows      Setting                                CPU s before         CPU s after
@@ -607,10 +608,9 @@ the same build folder, on a machine that other jobs kept loaded. The eleven onli
 with the runner's verdict self-test and four eqy proofs, took 1,767 CPU seconds before the
 pairing and 517 after, 11 passed and 0 failed both times, every kill from the setting alone.
 Later rows of one shape take the earlier row's unchanged files from the cache. m51 sits in the
-collar, which the ECC record bench never builds, so its three record builds were wasted. The
-harness names in ``dv/unit/online/run.sh`` must follow the order of the harness mask in
-``tb_amb_online.sv``, and nothing checks that. The same split of the collar port bench (m21, m38
-and m39, 31, 27 and 93 CPU seconds each) was estimated at 60 to 80 CPU seconds and not made.
+collar, which the ECC record bench never builds, so its three record builds were wasted. The same
+split of the collar port bench (m21, m38 and m39, 31, 27 and 93 CPU seconds each) was estimated at
+60 to 80 CPU seconds and not made.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~

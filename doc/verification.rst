@@ -237,7 +237,9 @@ Test                                             What it checks
 ``net_tap_reset`` (builds 0, 4)                  trst_n and Test-Logic-Reset in Shift-DR with segments open, then the 3-bit first scan, with accesses outstanding
 ``net_core_reset``                               a core reset with the collar segment open and nonzero results, captures in the first scans after it (old or 0 inside the window, 0 after), and a start in the first scan that reaches REG_ACCESS (DR-31)
 ``net_ir_change``                                IDCODE, BYPASS and the freed codes 1000 and 1001 (BYPASS) between NETWORK scans with segments open, the network kept
-``net_scan_time`` (build 0, regress 4)             TCK cycles to read every collar result in one network scan and by one REG_ACCESS read per collar, against the specification's figures
+``net_wrong_key``                                14 wrong keys on scans of the right length, one with a write outstanding and one in a scan that closes the access SIB: nothing performed, rejected reported across other scans and instructions, cleared by either TAP reset and kept by a core reset
+``net_sib_rules``                                either TAP reset closing SIBs left open under a closed parent, a scan that closes a bank or the collar SIB still updating the SIBs on its path, a lost report waiting across other instructions, and ``rst_n`` falling mid Shift-DR
+``net_scan_time`` (build 0, regress 4)           TCK cycles to read every collar result in one network scan and by one REG_ACCESS read per collar, against the specification's figures
 ===============================================  =========================================================================================================================
 
 Unit testbenches, each run by its own script and by ``make test``:
@@ -583,8 +585,8 @@ scripts and then the new ones into one cache took 39 of 39 files from it.
 ``dv/mutants/benches.txt`` gives a row settings of its bench script that pick the bench, build,
 seed or harness that kills it. The runner runs those settings first and the whole test when they
 do not kill. A row with an equivalence proof runs only its settings, because the proof decides it
-(m42 runs one seed of build 0, where its proof is, and m28, m40, m44 and m49 run the online
-controller bench, which builds in seconds, instead of the port harnesses). The online bench script
+(m42 runs one seed of build 0, where its proof is, and m40, m44 and m49 run the online controller
+bench, which builds in seconds, instead of the port harnesses). The online bench script
 passes ``HARNESSES`` (``sp1``, ``sp2``, ``dual1``, ``dual2``, ``ecc_sp``, ``ecc_dual``, ``ecc_whole``,
 ``ecc_whole2``) to ``tb_amb_online`` as a string parameter. The bench looks each name up in its own
 harness table and builds only those port shapes, and a name that the table lacks stops the build
@@ -599,7 +601,7 @@ m29       ``HARNESSES=sp1``                      87                   21
 m30       ``HARNESSES=sp1``                      99                   7
 m41       ``HARNESSES=sp1``                      233                  7
 m45-m48   ``HARNESSES=ecc_whole``                253, 284, 134, 127   56, 56, 35, 31
-m28, m40  ``BENCHES=tb_amb_online_ctrl`` (eqy)   141, 139             0, 0
+m28, m40  ``BENCHES=tb_amb_online_ctrl`` (eqy)   141, 139             0, 0 (m28 since waived)
 m51       ``BENCHES=tb_amb_ecc_collar``          23                   3
 ========  =====================================  ===================  ==================
 
@@ -607,7 +609,9 @@ These are the CPU seconds of each row's bench run, after ``make test``'s own run
 the same build folder, on a machine that other jobs kept loaded. The eleven online and m51 rows,
 with the runner's verdict self-test and four eqy proofs, took 1,767 CPU seconds before the
 pairing and 517 after, 11 passed and 0 failed both times, every kill from the setting alone.
-Later rows of one shape take the earlier row's unchanged files from the cache. m51 sits in the
+Later rows of one shape take the earlier row's unchanged files from the cache. m28 had a recipe
+when the table was measured. Since its waiver it has no setting, so the runner runs the whole
+online bench against it before it reports the waiver. m51 sits in the
 collar, which the ECC record bench never builds, so its three record builds were wasted. The same
 split of the collar port bench (m21, m38 and m39, 31, 27 and 93 CPU seconds each) was estimated at
 60 to 80 CPU seconds and not made.

@@ -452,8 +452,12 @@ class amb_network_model;
   // Captured fields out of the TDO bits of a scan on the present path (call before update())
   // (0 where the bit was not shifted out)
   function amb_net_access_t access_seen(input amb_net_bits_t dout);
+    return access_at(dout, position(NET_ELEM_ACCESS, 0, 0));
+  endfunction
+
+  // For a scan whose update has already changed the path, with the position taken before it
+  function amb_net_access_t access_at(input amb_net_bits_t dout, input int first);
     amb_net_access_t value = '0;
-    int first = position(NET_ELEM_ACCESS, 0, 0);
     if (first < 0) return value;
     for (int unsigned i = 0; i < NET_ACCESS_W; i++)
     if (first + i < dout.size()) value[i] = dout[first+i];

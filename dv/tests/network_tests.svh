@@ -698,13 +698,17 @@ class amb_test_net_close_on_start extends amb_network_test;
     // rejected once, and the rejection waits for the reopening
     begin
       amb_net_access_t seen;
+      int access_first;
       string what = "rejected start closing the SIB";
       open_to(net.with_roots(1'b0, 1'b0, 1'b1), what);
       start_access(1'b0, REG_ID, '0, {what, ", first start"}, net.current());
       access_expect(1'b0, 1'b0, 1'b0, 1'b0, '0, 1'b1, 1'b0, 1'b1);  // the result may be held
+      // The closing scan's update reaches the model before net_scan returns, so REG_ACCESS is
+      // found where it stood at the capture.
+      access_first = net.position(NET_ELEM_ACCESS, 0, 0);
       net_scan(net.with_roots(1'b0, 1'b0, 1'b0),
                net.payload(1'b1, 1'b1, REG_WALK_BASE, 32'h0000_0ABC), {what, ", second start"}, dout);
-      seen = net.access_seen(dout);
+      seen = net.access_at(dout, access_first);
       wait_clk(ANSWERED);
       net_scan(net.with_roots(1'b0, 1'b0, 1'b1), '0, {what, ", reopening"}, dout);
       if (seen[NET_OUT_READY] === 1'b1) begin

@@ -205,7 +205,7 @@ Figures come from the named make target on an 8-core machine.
 |---|---|---|---|
 | Tests (unit benches and top-level lists) | 176 passed, 0 failed in the two-core CI run (13 unit benches and 163 top-level runs, the 20 ECC runs and 21 scrub runs on builds 0 and 6 among them) | all pass | `make test` |
 | Whole CI run, two cores | 75 min 34 s (4,534 s, 8,761 CPU seconds), with the coverage report run again on its data (see below). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493) and the ECC closure 55 min 54 s (6,621) | within 60 minutes on two cores, all pass | `.ci/run` |
-| Runs outside CI | 23 passed, 0 failed (20 list lines on builds 2 and 4, `tb_access` on build 4, the repair bench on builds 3 and 4, scheduler configuration 98), 18 min 39 s and 2,349 CPU seconds at `JOBS=2`. `online_intrusion` on builds 2 and 4 has since moved back to `make test` | all pass | `make regress` |
+| Runs outside CI | With the access network: 22 passed, 1 failed (20 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 among them, the access bench on builds 1 and 4, the repair bench on builds 3 and 4, scheduler configuration 98), 35 min 32 s at `JOBS=2`. The access bench passed build 1 and was stopped by the runner's 1,800 s limit while compiling build 4, which then passed all 32 seeds run alone (see the known issues). Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%), with ECC on five collars | within 2% | `make test` (`march_keyon_throughput`) |
@@ -224,6 +224,7 @@ Figures come from the named make target on an 8-core machine.
 | Line and branch coverage of the RTL, default build | 96.2% after exclusions (15,167 of 15,765 points, line 5,925 of 6,039, branch 9,242 of 9,726), 285 of 285 cover bins hit, on the data of the two-core CI run (the report was run again after the exclusions of shifted lines were moved, see below) | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build, before ECC and the access network | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, before scrubbing and the access network | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
+| Synthesis and timing, default build with ECC, scrubbing and the access network | 635,472 cells, 90,327 um2. Setup at WC +190.16 ps on `clk` (a collar's functional request to its macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +729.9 ps (64 register bits). 105,739 registers on `clk` and 701 on `tck`. Hold at BC before placement, reported only: -1.06 ps on `clk` at the failure FIFO's register-file write-data inputs, +30.83 ps on `tck`. 30 min 26 s at `JOBS=2`, 5.3 GB at most | no negative slack at 450 MHz | `make synth BUILD=0` |
 | ECC decoder path, 64-bit lane (collar 0 of the default build, synthesized alone) | +731.2 ps at WC, from the macro's read data through the steering, the held-word select and the decoder to the decoded read-data register (64 register bits). The collar alone: 66,079 cells, 9,260 um2, setup +178.67 ps (the functional request's combinational path to the macro request, between the 30% input and output budgets) | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
 | ECC decoder path, 128-bit lane (collar 2 of the ECC sweep build, synthesized alone) | +676.6 ps at WC on the same path (128 register bits). The collar alone: 66,996 cells, 9,522 um2, setup +255.94 ps, its worst path from the byte enables to the spare-row macro's write mask. Before each write-mask bit took its own byte enable, one lane enable drove all 274 mask bits of both macro requests and setup failed by -62.91 ps | no negative slack at 450 MHz | `make synth BUILD=6 SYNTH_UNIT=collar2` |
 | ECC collar with scrubbing (collar 0 of the default build, synthesized alone) | 66,977 cells, 9,397 um2 (66,079 and 9,260 before scrubbing). Setup at WC +194.09 ps (the functional request's path to the macro request, between the 30% input and output budgets), endpoints in the port (with the online engine and amb_scrub) +366.14 ps, ECC decoder path +718.0 ps | no negative slack at 450 MHz | `make synth BUILD=0 SYNTH_UNIT=collar0` |
@@ -280,9 +281,9 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8), with scrubbing sources | 17,527 cells and 2,688 um2 after synthesis. 21,476 nets, every one routed, 0 router DRC violations. Setup +816.3 ps (WC) and +1,215.6 ps (BC), hold +63.5 ps (WC) and +28.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 2,514 s at 3 cores, with 7.1 GB at most | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22), with scrubbing | 17,764 cells and 2,679 um2 after synthesis. 22,592 nets, every one routed, 0 router DRC violations. Setup +852.1 ps (WC) and +1,260.4 ps (BC), hold +58.5 ps (WC) and +25.7 ps (BC). 781 ports, each with a minimum and a maximum delay. 1,731 s, with 7.4 GB at most | `make pnr PNR_UNITS=collar3` |
 | Hub, with the FIFO's fakeregfile_64x64 macros, on the scrubbing sources before the access network | 48,612 cells and 7,401 um2 after synthesis. 62,365 nets, every one routed, 0 router DRC violations. Setup +304.7 ps (WC) and +651.5 ps (BC), hold +64.0 ps (WC) and +15.7 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 8,661 s at 3 cores, with 17.2 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
-| Layout netlist, `amb_pnr_top` | 134,714 cells, 20,838 um2 after synthesis | `make gates` |
-| Reset from X, Icarus | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 9 macros (the four collars' and the FIFO's four) known at 410 edges each | `make gates` |
-| `march_faults` on the netlist, Verilator | passed, 65 checks, 6,328 cycles | `make gates` |
+| Layout netlist, `amb_pnr_top`, with the access network | 136,316 cells, 21,052 um2 after synthesis (134,714 and 20,838 before the network) | `make gates` |
+| Reset from X, Icarus, with the access network | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 9 macros (the four collars' and the FIFO's four) known at 410 edges each | `make gates` |
+| `march_faults` on the netlist, Verilator, with the access network | passed, 65 checks, 6,328 cycles (14 min 7 s for the whole of `make gates` at `JOBS=2`) | `make gates` |
 
 ## Known issues
 
@@ -290,9 +291,8 @@ passing on the netlist, and every control output known after reset from X):
 weakness of the design, with its reason. No test fails. In short:
 
 - `make pnr` passes on collars 0 to 3 from the present sources (the access network does not
-  change the collars). The hub passed on the scrubbing sources and has not been laid out with the
-  access network. The whole default build, `make gates` and `make regress` have not been run with
-  the network.
+  change the collars). The hub passed on the scrubbing sources, and both attempts to lay it out
+  with the access network were stopped from outside the flow before detailed routing ended.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The scrub data proofs are bounded at depth 10 with each lane's data all zeros or all ones, and

@@ -258,7 +258,8 @@ descriptive lines of `dv/known_issues.txt`. Against the ECC closure's run (55 mi
 added 21 top-level runs, the scrub cases of the online and ECC report benches, eight formal tasks
 and two SVA twins, and ten mutant rows, of which m45 to m48 each run the whole online bench.
 
-Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`):
+Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`), from a run before the
+access network:
 
 | Unit | Collars | Cells | Area (um2) |
 |---|---|---|---|

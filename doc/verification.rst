@@ -761,9 +761,9 @@ proof states its depth, and an undecided proof counts as a failure.
   has to be shifted into the instruction register from TDI before the network sees a strobe, and
   ``trst_n``, TMS, TDI, the capture values and the collar results are free after the first step.
   Each solver step is one TCK edge, so the capture and shift at the rising edge and the update and
-  the TDO flop at the falling edge take turns as in the RTL. The checker computes the expected path of a scan from
-  ``sib_open`` at Capture-DR by the specification's rule, never from the design. Five proofs, all
-  unbounded (abc pdr):
+  the TDO flop at the falling edge take turns as in the RTL. The checker computes the expected path
+  of a scan from ``sib_open`` at Capture-DR by the specification's rule, never from the design.
+  Five proofs, all unbounded (abc pdr):
 
   - Path: REG_ACCESS, STATUS and each result TDR capture and shift only on the path fixed at
     Capture-DR and hold their shift flops otherwise, a capture loads the capture value, a SIB's
@@ -781,8 +781,8 @@ proof states its depth, and an undecided proof counts as a failure.
     positions, the payload bit there holds it.
 
   A cover task (depth 90) reaches a collar result shifting on the path, a rejected key and the
-  tracked bit at the TDO pin through an open result. The STATUS and result shift flops are not visible at
-  the network's ports, so the proof script connects the checker to ``status_shift`` and
+  tracked bit at the TDO pin through an open result. The STATUS and result shift flops are not
+  visible at the network's ports, so the proof script connects the checker to ``status_shift`` and
   ``result_shift`` after flattening, and a rename of either stops the run with an error.
   ``tb_amb_net_sva`` runs the same properties as concurrent SVA on the two-collar network and on a
   nine-collar network in two banks with the shipped widths, 3,000 scans each, with scans 1 to 3

@@ -219,7 +219,7 @@ Figures come from the named make target on an 8-core machine.
 | Power-up repair load, default build, every spare in use | 841 cycles (701-bit chain, 81 records, fuse read latency 4) | at most 4,096 | `make test` (`fuse_load_applied`, `tb_amb_repair`) |
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records) | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
-| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. 63 passed, 0 failed, with the SVA twins | proved | `make formal` |
+| Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. Access network, two collars in one bank, through the design's TAP controller: a bit shifted in at TDI leaves at TDO after exactly as many shifts as the active path is long, at the network's end and at the TDO pin, no capture or update off the path, the configuration changing only at Update-DR under NETWORK or at a TAP reset, no start without the key or off the path, the payload where it stands (all unbounded), and a cover task at depth 90. 71 passed, 0 failed, with the SVA twins | proved | `make formal` |
 | Mutants (50 rows: the 30 of release 1.0, 10 drawn over the ECC lines and 10 over the scrubbing lines, half in control) | 42 killed, 8 proved equivalent by eqy (m16, m23, m28, m34, m40, m42, m44, m49), 0 waived, in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 96.2% after exclusions (15,167 of 15,765 points, line 5,925 of 6,039, branch 9,242 of 9,726), 285 of 285 cover bins hit, on the data of the two-core CI run (the report was run again after the exclusions of shifted lines were moved, see below) | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build, before ECC and the access network | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |

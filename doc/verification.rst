@@ -716,7 +716,10 @@ first seed of build 0 (``make mutants MUTANTS="54 55 56 57 58 59 60 61"`` outsid
 0 failed): m55 (a start taken while one is outstanding) and m59 (a SIB capturing whenever its
 parent is open) by the bench's own checks, the other six by the network's assertions (an on-path
 flag above its parent's, STATUS shifting off the path, a SIB opened by Test-Logic-Reset, the path
-changing outside Update-DR, a capture off the path, a key error off the path).
+changing outside Update-DR, a capture off the path, a key error off the path). In the two-core
+``.ci/run`` with the access network, ``make mutants`` gave 58 passed and 0 failed in 2,715 s and
+4,577 CPU seconds: 50 killed, 6 proved equivalent and 2 waived. Each network row builds the access
+bench again, in about 120 CPU seconds, and m61 rebuilds nearly all of it.
 
 Formal
 ------

@@ -203,8 +203,8 @@ Figures come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 176 passed, 0 failed in the two-core CI run (13 unit benches and 163 top-level runs, the 20 ECC runs and 21 scrub runs on builds 0 and 6 among them) | all pass | `make test` |
-| Whole CI run, two cores | 75 min 34 s (4,534 s, 8,761 CPU seconds), with the coverage report run again on its data (see below). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493) and the ECC closure 55 min 54 s (6,621) | within 60 minutes on two cores, all pass | `.ci/run` |
+| Tests (unit benches and top-level lists) | 190 passed, 0 failed in the two-core CI run (13 unit benches and 177 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
+| Whole CI run, two cores | 102 min 4 s (6,124 s, 11,364 CPU seconds), with the other cores of the machine busy for its first 50 minutes (see below). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
 | Runs outside CI | With the access network: 22 passed, 1 failed (20 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 among them, the access bench on builds 1 and 4, the repair bench on builds 3 and 4, scheduler configuration 98), 35 min 32 s at `JOBS=2`. The access bench passed build 1 and was stopped by the runner's 1,800 s limit while compiling build 4, which then passed all 32 seeds run alone (see the known issues). Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
@@ -220,8 +220,8 @@ Figures come from the named make target on an 8-core machine.
 | Power-up repair load, 64 collars (build 4), every spare in use | 483 cycles (243-bit chain, 37 records) | measured only | `make test` (`fuse_load_applied`, build 4) |
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. Access network, two collars in one bank, through the design's TAP controller: a bit shifted in at TDI leaves at TDO after exactly as many shifts as the active path is long, at the network's end and at the TDO pin, no capture or update off the path, the configuration changing only at Update-DR under NETWORK or at a TAP reset, no start without the key or off the path, the payload where it stands (all unbounded), and a cover task at depth 90. 71 passed, 0 failed, with the SVA twins | proved | `make formal` |
-| Mutants (50 rows: the 30 of release 1.0, 10 drawn over the ECC lines and 10 over the scrubbing lines, half in control) | 42 killed, 8 proved equivalent by eqy (m16, m23, m28, m34, m40, m42, m44, m49), 0 waived, in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, default build | 96.2% after exclusions (15,167 of 15,765 points, line 5,925 of 6,039, branch 9,242 of 9,726), 285 of 285 cover bins hit, on the data of the two-core CI run (the report was run again after the exclusions of shifted lines were moved, see below) | 90% and every bin | `make coverage` |
+| Mutants (58 rows: the 30 of release 1.0, 10 drawn over the ECC lines, 10 over the scrubbing lines and 8 over the access network's lines, half in control) | 50 killed, 6 proved equivalent by eqy (m23, m34, m40, m42, m44, m49), 2 waived (m16, m28), in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
+| Line and branch coverage of the RTL, default build | 96.4% after exclusions (15,269 of 15,841 points, line 5,967 of 6,073, branch 9,302 of 9,768), 357 of 357 cover bins hit, in the two-core CI run | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build, before ECC and the access network | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, before scrubbing and the access network | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, scrubbing and the access network | 635,472 cells, 90,327 um2. Setup at WC +190.16 ps on `clk` (a collar's functional request to its macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +729.9 ps (64 register bits). 105,739 registers on `clk` and 701 on `tck`. Hold at BC before placement, reported only: -1.06 ps on `clk` at the failure FIFO's register-file write-data inputs, +30.83 ps on `tck`. 30 min 26 s at `JOBS=2`, 5.3 GB at most | no negative slack at 450 MHz | `make synth BUILD=0` |
@@ -238,25 +238,25 @@ Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`):
 
 | Stage | Make target | Wall | CPU seconds |
 |---|---|---|---|
-| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 6 min 41 s, 4 min 31 s, 16 min 38 s | 272, 182, 662 |
-| testbench compiles, builds 0 (with coverage) to 6 | `make test` | | 1,607 |
-| unit benches (13) | `make test` | | 1,441 |
-| top-level runs (163) | `make test` | | 1,319 |
-| test, whole stage | `make test` | 46 min 32 s | 5,576 |
-| coverage report on the data of make test | `make coverage REUSE=1` | 8 s | 8 |
-| mutants (50 rows) | `make mutants` | 28 min 50 s | 3,172 |
-| whole run | `.ci/run` | 75 min 34 s | 8,761 |
+| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 5 min 47 s, 3 min 33 s, 20 min 12 s | 237, 154, 805 |
+| testbench compiles, builds 0 (with coverage) to 6 | `make test` | | 1,474 |
+| unit benches (13) | `make test` | | 2,173 (the access bench 904) |
+| top-level runs (177) | `make test` | | 1,829 |
+| test, whole stage | `make test` | 56 min 33 s | 6,774 |
+| coverage report on the data of make test | `make coverage REUSE=1` | 11 s | 10 |
+| mutants (58 rows) | `make mutants` | 45 min 15 s | 4,577 |
+| whole run | `.ci/run` | 102 min 4 s | 11,364 |
 
 The run was `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone with a cold
-compiler cache, with every other process of the machine (6 cores) kept off cores 0 and 1. The
-other four cores ran the end of the hub's layout, collar 3's layout and other builds. In that run
-the coverage stage failed on five exclusions whose lines the scrubbing change had moved (and one
-that the new pass-count condition made unnecessary). The exclusions were corrected and
-`make coverage REUSE=1` was run again on the run's own data, with the result above (8 s). The
-commits after the one it ran change only `dv/coverage/exclusions.txt`, the README, `doc/` and the
-descriptive lines of `dv/known_issues.txt`. Against the ECC closure's run (55 min 54 s) scrubbing
-added 21 top-level runs, the scrub cases of the online and ECC report benches, eight formal tasks
-and two SVA twins, and ten mutant rows, of which m45 to m48 each run the whole online bench.
+compiler cache, with every other process of the machine (6 cores) kept off cores 0 and 1. For
+the first 50 minutes the other cores ran the whole default build's synthesis, `make gates`,
+`make regress` and the access bench on build 4, and for the rest they were idle. The commits
+after the one it ran change only the README, `doc/` and the descriptive lines of
+`dv/known_issues.txt`. Against the scrubbing run (75 min 34 s) the access network added 14
+top-level runs, the network cases of the access bench (its C++ now takes about 14 minutes to
+compile on one core), six formal tasks and two SVA twins, and eight mutant rows, each of which
+builds the access bench again, m61 with nearly every file. The online rows m45 to m48 now build
+one harness each.
 
 Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`), from a run before the
 access network:

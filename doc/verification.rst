@@ -719,7 +719,7 @@ flag above its parent's, STATUS shifting off the path, a SIB opened by Test-Logi
 changing outside Update-DR, a capture off the path, a key error off the path). In the two-core
 ``.ci/run`` with the access network, ``make mutants`` gave 58 passed and 0 failed in 2,715 s and
 4,577 CPU seconds: 50 killed, 6 proved equivalent and 2 waived. Each network row builds the access
-bench again, in about 120 CPU seconds, and m61 rebuilds nearly all of it.
+bench again, in 115 to 126 CPU seconds, and m61 in 665.
 
 Formal
 ------

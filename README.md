@@ -255,7 +255,7 @@ after the one it ran change only the README, `doc/` and the descriptive lines of
 `dv/known_issues.txt`. Against the scrubbing run (75 min 34 s) the access network added 14
 top-level runs, the network cases of the access bench (its C++ now takes about 14 minutes to
 compile on one core), six formal tasks and two SVA twins, and eight mutant rows, each of which
-builds the access bench again, m61 with nearly every file. The online rows m45 to m48 now build
+builds the access bench again (m61 in 665 CPU seconds). The online rows m45 to m48 now build
 one harness each.
 
 Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`), from a run before the

@@ -300,6 +300,9 @@ weakness of the design, with its reason. No test fails. In short:
   the whole-word scrub cover bins are excluded on the default build. m16 is waived, because eqy
   cannot prove it without grouping nets.
 - The whole 64-collar build has not been synthesized.
+- The two-core CI run takes 102 minutes with the access network, against an aim of 60. The
+  network's cases of the access bench and its mutant rows, which rebuild that bench, take most of
+  the increase.
 - On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests
   see part of a pass. Build 1 runs no top-level repair or online test. No functional, online or
   repair test runs on a whole-word collar of the layout build.

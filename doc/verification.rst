@@ -261,6 +261,7 @@ Bench                    What it checks
 ``tb_amb_ram_1r1w``      the RAM wrapper's macro tiling against its behavioural model
 ``dv/unit/ecc``          encoder and decoder of every lane width, two lanes, against the checker of the ECC proofs (columns from the table): every single position, every double pair and the full inversion, as SVA
 ``dv/unit/ecc_report``   the ECC record module on three lane widths (fill, overwrite, overflow, capture with an error in its cycle, saturation, thresholds, online start, injection arm), and whole collars with ECC
+``dv/unit/network``      the access network's SVA bench (``tb_amb_net_sva``, the twin of the network proofs) on two collars with cut widths and on nine collars in two banks, with the RTL's own assertions, 3,000 scans each
 ``amb_model_selftest``   the reference model's SRAM, fuse and fail counter models on hand-worked cases
 =======================  ========================================================================================
 
@@ -720,6 +721,15 @@ changing outside Update-DR, a capture off the path, a key error off the path). I
 ``.ci/run`` with the access network, ``make mutants`` gave 58 passed and 0 failed in 2,715 s and
 4,577 CPU seconds: 50 killed, 6 proved equivalent and 2 waived. Each network row builds the access
 bench again, in 115 to 126 CPU seconds, and m61 in 665.
+
+The network's SVA bench was then given a unit script (``dv/unit/network``), and m54 and m56 to m61
+were paired with it, because each rebuild of the access bench took 115 to 126 CPU seconds (m61
+665). Run through the runner on that bench alone (``MUTANTS="54 56 57 58 59 60 61"`` outside CI),
+all seven were killed on its two-collar configuration by the harness's assertions (``a_sib_load``
+for m54 and m59, ``a_status_value``, ``a_config_reset``, ``a_config_change``,
+``a_access_capture`` and ``a_start_on_path``), in 68 s and 68 CPU seconds for the seven. m55
+changes the bridge, which that bench leaves out, and stays on the access bench. No two-core CI
+run has been made with this pairing.
 
 Formal
 ------

@@ -256,7 +256,9 @@ after the one it ran change only the README, `doc/` and the descriptive lines of
 top-level runs, the network cases of the access bench (its C++ now takes about 14 minutes to
 compile on one core), six formal tasks and two SVA twins, and eight mutant rows, each of which
 builds the access bench again (m61 in 665 CPU seconds). The online rows m45 to m48 now build
-one harness each.
+one harness each. After this run, seven of the network's mutant rows were paired with the network's
+SVA bench, which kills them in about 10 CPU seconds each, and that bench became a unit bench
+of `make test`. No two-core run has been made since.
 
 Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`), from a run before the
 access network:

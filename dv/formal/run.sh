@@ -104,18 +104,19 @@ done
 
 # SVA TWINS
 # The same properties as concurrent SVA, in Verilator on random traffic with the RTL's own
-# assertions on. They compile through the compiler cache of the build folder, which serves
-# Verilator's run-time library after the first build.
+# assertions on. They are built as the unit benches are (amb_unit_build, one make job), so a twin
+# that equals a unit bench of make test comes from the compiler cache of the build folder: the
+# network twins are dv/unit/network's two configurations, unoptimised as there. The others keep
+# Verilator's default optimisation, because at -O0 their runs took what the compiles saved.
 rtl=$root/rtl
 sva_run() {
   local label=$1
   local top=$2
-  shift 2
+  local opt=$3
+  shift 3
   local dir="$out/sva_$label"
-  mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -Wno-fatal --top-module "$top" "$@" --build-jobs 1 \
-    -Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
-    echo "FAIL sva $label: $(grep -m1 -E '%Error|error:' "$dir/build.log")"
+  if ! JOBS=1 amb_unit_build "$dir" "$top" "$opt" -Wno-fatal "$@"; then
+    echo "FAIL sva $label: $amb_unit_error"
     return
   fi
   "$dir/obj/tb" >"$dir/run.log" 2>&1
@@ -127,13 +128,13 @@ sva_run() {
 }
 fifo_sva() {
   local collars=$1 depth=$2 seed=$3
-  sva_run "fifo_n${collars}_d$depth" tb_amb_fail_fifo_sva -GNUM_COLLARS="$collars" -GDEPTH="$depth" \
+  sva_run "fifo_n${collars}_d$depth" tb_amb_fail_fifo_sva -Os -GNUM_COLLARS="$collars" -GDEPTH="$depth" \
     -GSEED="$seed" "$rtl/pkg/amb_pkg.sv" "$rtl/common/amb_ram_1r1w.sv" "$rtl/common/amb_skid.sv" \
     "$rtl/hub/amb_fail_fifo.sv" "$here/fifo/amb_fail_fifo_check.sv" "$here/fifo/tb_amb_fail_fifo_sva.sv"
 }
 online_sva() {
   local latency=$1 dual=$2 seed=$3
-  sva_run "online_lat${latency}_dual$dual" tb_amb_online_sva -GLATENCY="$latency" -GDUAL="$dual" \
+  sva_run "online_lat${latency}_dual$dual" tb_amb_online_sva -Os -GLATENCY="$latency" -GDUAL="$dual" \
     -GSEED="$seed" "$rtl/pkg/amb_pkg.sv" "$rtl/collar/amb_addr_scramble.sv" \
     "$rtl/collar/amb_word_cam.sv" "$rtl/collar/amb_repair_steer.sv" \
     "$rtl/collar/amb_scrub.sv" "$rtl/collar/amb_transparent.sv" "$rtl/collar/amb_collar_ecc.sv" \
@@ -144,7 +145,7 @@ online_sva() {
 }
 scrub_sva() {
   local latency=$1 dual=$2 whole=$3 seed=$4
-  sva_run "scrub_lat${latency}_dual${dual}_whole$whole" tb_amb_scrub_sva -GLATENCY="$latency" \
+  sva_run "scrub_lat${latency}_dual${dual}_whole$whole" tb_amb_scrub_sva -Os -GLATENCY="$latency" \
     -GDUAL="$dual" -GWHOLE="$whole" -GSEED="$seed" "$rtl/pkg/amb_ecc_pkg.sv" "$rtl/pkg/amb_pkg.sv" \
     "$rtl/collar/amb_addr_scramble.sv" "$rtl/collar/amb_word_cam.sv" \
     "$rtl/collar/amb_repair_steer.sv" "$rtl/collar/amb_ecc_enc.sv" "$rtl/collar/amb_ecc_dec.sv" \
@@ -156,13 +157,13 @@ scrub_sva() {
 }
 ecc_sva() {
   local width=$1 lanes=$2 seed=$3
-  sva_run "ecc_d${width}_l$lanes" tb_amb_ecc -GWIDTH="$width" -GLANES="$lanes" -GSEED="$seed" \
+  sva_run "ecc_d${width}_l$lanes" tb_amb_ecc -Os -GWIDTH="$width" -GLANES="$lanes" -GSEED="$seed" \
     "$rtl/pkg/amb_pkg.sv" "$rtl/pkg/amb_ecc_pkg.sv" "$rtl/collar/amb_ecc_enc.sv" \
     "$rtl/collar/amb_ecc_dec.sv" "$here/ecc/amb_ecc_check.sv" "$root/dv/unit/ecc/tb_amb_ecc.sv"
 }
 network_sva() {
   local collars=$1 access=$2 status=$3 seed=$4
-  sva_run "network_n${collars}_a$access" tb_amb_net_sva -GNUM_COLLARS="$collars" \
+  sva_run "network_n${collars}_a$access" tb_amb_net_sva -O0 -GNUM_COLLARS="$collars" \
     -GACCESS_W="$access" -GSTATUS_W="$status" -GSEED="$seed" "$rtl/pkg/amb_pkg.sv" \
     "$rtl/common/amb_sync.sv" "$rtl/hub/amb_sib.sv" "$rtl/hub/amb_tap_network.sv" \
     "$rtl/hub/amb_tap.sv" "$here/network/amb_net_formal.sv" \

@@ -103,17 +103,20 @@ run_one() {
           return 1
         fi
       done
+      # A row with an equivalence proof is decided by the proof, and a waived row by its waiver, so
+      # the test of either runs only as set, which still builds and runs the mutated tree
+      local decided=""
+      [ -f "$root/dv/mutants/eqy/m$id.eqy" ] && decided=proof
+      [ -f "$waivers" ] && grep -qE "^m$id[[:space:]]" "$waivers" && decided=waiver
       rc=0
       if [ "${#settings[@]}" -gt 0 ]; then
         (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
           timeout -k 30 "$MUTANT_TIMEOUT" env "${settings[@]}" bash "dv/unit/${test#unit:}/run.sh") >"$log" 2>&1
         rc=$?
-        [ "$rc" -eq 0 ] && [ ! -f "$root/dv/mutants/eqy/m$id.eqy" ] &&
+        [ "$rc" -eq 0 ] && [ -z "$decided" ] &&
           echo "NOTE ${settings[*]} did not kill m$id, running all of $test" >>"$log"
       fi
-      # A row with an equivalence proof is decided by the proof, so its test runs only as set
-      if [ "${#settings[@]}" -eq 0 ] ||
-        { [ "$rc" -eq 0 ] && [ ! -f "$root/dv/mutants/eqy/m$id.eqy" ]; }; then
+      if [ "${#settings[@]}" -eq 0 ] || { [ "$rc" -eq 0 ] && [ -z "$decided" ]; }; then
         (cd "$copy" && BUILD_DIR="$copy/build" JOBS=1 FAIL_FAST=1 \
           timeout -k 30 "$MUTANT_TIMEOUT" bash "dv/unit/${test#unit:}/run.sh") >>"$log" 2>&1
         rc=$?

@@ -24,7 +24,7 @@ payload: abc pdr
 path: abc pdr
 config: abc pdr
 key: abc pdr
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --top amb_tap --top amb_tap_network -G NUM_COLLARS=2 -G ACCESS_W=10 -G STATUS_W=2 amb_pkg.sv amb_tap.sv amb_sync.sv amb_sib.sv amb_tap_network.sv

@@ -49,7 +49,7 @@ bounded: abc bmc3
 ecc_bounded: abc bmc3
 scrub_proved: abc pdr
 scrub_bounded: abc bmc3
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 wait_sp1: read_slang --ignore-assertions --top amb_online_shell -G LATENCY=1 -G DUAL=0 amb_pkg.sv amb_addr_scramble.sv amb_word_cam.sv amb_repair_steer.sv amb_scrub.sv amb_transparent.sv amb_collar_port.sv amb_online_shell.sv

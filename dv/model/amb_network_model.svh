@@ -35,6 +35,15 @@ typedef struct {
   int unsigned   index;
 } amb_net_elem_t;
 
+// Capture values of the network as they stand at one capture edge
+typedef struct {
+  amb_net_access_t access_capture;
+  amb_net_access_t access_known;
+  bit [NET_STATUS_W-1:0] status_capture;
+  bit [NET_STATUS_W-1:0] status_known;
+  bit [(1<<NET_RESULT_W)-1:0] result_accept[MAX_COLLARS];
+} amb_net_capture_t;
+
 class amb_network_model;
   int unsigned collars;
   int unsigned banks;
@@ -159,6 +168,25 @@ class amb_network_model;
       end
       first = 1'b0;
     end
+  endfunction
+
+  // Capture values, to hold them from a capture edge to the end of its scan
+  function amb_net_capture_t capture_values();
+    amb_net_capture_t values;
+    values.access_capture = access_capture;
+    values.access_known   = access_known;
+    values.status_capture = status_capture;
+    values.status_known   = status_known;
+    values.result_accept  = result_accept;
+    return values;
+  endfunction
+
+  function void use_capture(input amb_net_capture_t values);
+    access_capture = values.access_capture;
+    access_known   = values.access_known;
+    status_capture = values.status_capture;
+    status_known   = values.status_known;
+    result_accept  = values.result_accept;
   endfunction
 
   // ACTIVE PATH
@@ -549,5 +577,193 @@ class amb_network_model;
     text = {text, " collars "};
     for (int c = int'(collars) - 1; c >= 0; c--) text = {text, sib_text(collar_sib(c))};
     return text;
+  endfunction
+endclass
+
+// TAP CONTROLLER
+typedef enum {
+  TAP_CTRL_RESET,
+  TAP_CTRL_IDLE,
+  TAP_CTRL_SELECT_DR,
+  TAP_CTRL_CAPTURE_DR,
+  TAP_CTRL_SHIFT_DR,
+  TAP_CTRL_EXIT1_DR,
+  TAP_CTRL_PAUSE_DR,
+  TAP_CTRL_EXIT2_DR,
+  TAP_CTRL_UPDATE_DR,
+  TAP_CTRL_SELECT_IR,
+  TAP_CTRL_CAPTURE_IR,
+  TAP_CTRL_SHIFT_IR,
+  TAP_CTRL_EXIT1_IR,
+  TAP_CTRL_PAUSE_IR,
+  TAP_CTRL_EXIT2_IR,
+  TAP_CTRL_UPDATE_IR
+} amb_tap_ctrl_e;
+
+// Follows the TAP pins edge by edge: the controller, the instruction and every NETWORK scan on the
+// network model. The capture values that stand at a scan's capture edge are held for that scan.
+// Its TDO bits are checked when the controller enters Update-DR or a TAP reset cuts the scan, and
+// its update is applied at the falling edge in Update-DR, where the network updates.
+class amb_tap_model;
+  amb_network_model net;
+  amb_tap_ctrl_e state = TAP_CTRL_RESET;
+  bit [IR_W-1:0] ir = IR_IDCODE;
+  bit [IR_W-1:0] ir_shift = '0;
+
+  // NETWORK scan in progress, or the last one
+  bit scan_open = 1'b0;  // captured and not yet checked
+  bit update_due = 1'b0;  // checked, its Update-DR falling edge still to come
+  amb_net_bits_t scan_in;
+  amb_net_bits_t scan_out;
+  amb_net_capture_t scan_capture;
+  int scan_length = 0;  // path length at the capture
+  int access_first = -1;  // scan bit of REG_ACCESS bit 0 at the capture, -1 off the path
+  int status_first = -1;
+  int result_first[];  // scan bit of each collar's result bit 0 at the capture
+  bit scan_ok = 1'b1;
+  string scan_message = "";
+
+  int unsigned scans = 0;  // NETWORK scans checked
+  int unsigned scan_bits = 0;  // TDO bits of them
+  int unsigned mismatches = 0;  // scans whose TDO bits differ from the model
+  int unsigned updates = 0;  // Update-DR of NETWORK scans applied
+  int unsigned resets = 0;
+
+  function new(int unsigned collars);
+    net = new(collars);
+    result_first = new[collars];
+    scan_in = new[0];
+    scan_out = new[0];
+  endfunction
+
+  static function amb_tap_ctrl_e next(input amb_tap_ctrl_e s, input bit tms);
+    case (s)
+      TAP_CTRL_RESET: return tms ? TAP_CTRL_RESET : TAP_CTRL_IDLE;
+      TAP_CTRL_IDLE: return tms ? TAP_CTRL_SELECT_DR : TAP_CTRL_IDLE;
+      TAP_CTRL_SELECT_DR: return tms ? TAP_CTRL_SELECT_IR : TAP_CTRL_CAPTURE_DR;
+      TAP_CTRL_CAPTURE_DR: return tms ? TAP_CTRL_EXIT1_DR : TAP_CTRL_SHIFT_DR;
+      TAP_CTRL_SHIFT_DR: return tms ? TAP_CTRL_EXIT1_DR : TAP_CTRL_SHIFT_DR;
+      TAP_CTRL_EXIT1_DR: return tms ? TAP_CTRL_UPDATE_DR : TAP_CTRL_PAUSE_DR;
+      TAP_CTRL_PAUSE_DR: return tms ? TAP_CTRL_EXIT2_DR : TAP_CTRL_PAUSE_DR;
+      TAP_CTRL_EXIT2_DR: return tms ? TAP_CTRL_UPDATE_DR : TAP_CTRL_SHIFT_DR;
+      TAP_CTRL_UPDATE_DR: return tms ? TAP_CTRL_SELECT_DR : TAP_CTRL_IDLE;
+      TAP_CTRL_SELECT_IR: return tms ? TAP_CTRL_RESET : TAP_CTRL_CAPTURE_IR;
+      TAP_CTRL_CAPTURE_IR: return tms ? TAP_CTRL_EXIT1_IR : TAP_CTRL_SHIFT_IR;
+      TAP_CTRL_SHIFT_IR: return tms ? TAP_CTRL_EXIT1_IR : TAP_CTRL_SHIFT_IR;
+      TAP_CTRL_EXIT1_IR: return tms ? TAP_CTRL_UPDATE_IR : TAP_CTRL_PAUSE_IR;
+      TAP_CTRL_PAUSE_IR: return tms ? TAP_CTRL_EXIT2_IR : TAP_CTRL_PAUSE_IR;
+      TAP_CTRL_EXIT2_IR: return tms ? TAP_CTRL_UPDATE_IR : TAP_CTRL_SHIFT_IR;
+      default: return tms ? TAP_CTRL_SELECT_DR : TAP_CTRL_IDLE;
+    endcase
+  endfunction
+
+  // trst_n low, or Test-Logic-Reset entered through TMS. Returns 1 when it cut a NETWORK scan,
+  // which is then checked as far as it went.
+  function bit reset();
+    bit cut = scan_open;
+    if (scan_open) finish();
+    update_due = 1'b0;
+    state = TAP_CTRL_RESET;
+    ir = IR_IDCODE;
+    net.reset();
+    resets++;
+    return cut;
+  endfunction
+
+  // Rising edge of TCK with trst_n high, with TMS, TDI and TDO as they stood before it. Returns 1
+  // when a NETWORK scan was checked at this edge, with the outcome in scan_ok and scan_message.
+  function bit rising(input bit tms, input bit tdi, input bit tdo);
+    amb_tap_ctrl_e next_state = next(state, tms);
+    bit checked = 1'b0;
+    case (state)
+      TAP_CTRL_CAPTURE_IR: ir_shift = IR_W'(1);
+      TAP_CTRL_SHIFT_IR: ir_shift = {tdi, ir_shift[IR_W-1:1]};
+      TAP_CTRL_CAPTURE_DR: if (ir == IR_NETWORK) capture();
+      TAP_CTRL_SHIFT_DR:
+      if (scan_open) begin
+        scan_in = new[scan_in.size() + 1] (scan_in);
+        scan_out = new[scan_out.size() + 1] (scan_out);
+        scan_in[scan_in.size()-1] = tdi;
+        scan_out[scan_out.size()-1] = tdo;
+      end
+      default: ;
+    endcase
+    if (next_state == TAP_CTRL_UPDATE_DR && scan_open) begin
+      finish();
+      update_due = 1'b1;
+      checked = 1'b1;
+    end
+    if (next_state == TAP_CTRL_UPDATE_IR) ir = ir_shift;
+    if (next_state == TAP_CTRL_RESET && state != TAP_CTRL_RESET) checked = reset();
+    state = next_state;
+    return checked;
+  endfunction
+
+  // Falling edge of TCK with trst_n high. Returns 1 when it applied the Update-DR of a NETWORK
+  // scan; the model's last_access_on and last_payload then describe that update.
+  function bit falling();
+    amb_net_capture_t now;
+    if (state != TAP_CTRL_UPDATE_DR || !update_due) return 1'b0;
+    update_due = 1'b0;
+    if (!net.known()) return 1'b0;
+    now = net.capture_values();
+    net.use_capture(scan_capture);
+    net.update(scan_in, scan_out);
+    net.use_capture(now);
+    updates++;
+    return 1'b1;
+  endfunction
+
+  // The path and the capture values at the capture edge
+  function void capture();
+    scan_open = 1'b1;
+    scan_in = new[0];
+    scan_out = new[0];
+    scan_capture = net.capture_values();
+    scan_length = net.known() ? int'(net.length()) : 0;
+    access_first = net.position(NET_ELEM_ACCESS, 0, 0);
+    status_first = net.position(NET_ELEM_STATUS, 0, 0);
+    foreach (result_first[c]) result_first[c] = net.position(NET_ELEM_RESULT, c, 0);
+  endfunction
+
+  function void finish();
+    amb_net_capture_t now = net.capture_values();
+    scan_open = 1'b0;
+    net.use_capture(scan_capture);
+    scan_ok = net.check(scan_in, scan_out, scan_message);
+    net.use_capture(now);
+    if (!scan_ok) begin
+      mismatches++;
+      scan_message = $sformatf(
+          "network scan %0d of %0d bits, path %0d: %s",
+          scans,
+          scan_out.size(),
+          scan_length,
+          scan_message
+      );
+    end
+    scans++;
+    scan_bits += scan_out.size();
+  endfunction
+
+  // Fields of the last scan as they left at TDO (0 where a bit was not shifted out)
+  function amb_net_access_t access_seen();
+    return net.access_at(scan_out, access_first);
+  endfunction
+
+  function bit [NET_STATUS_W-1:0] status_seen();
+    bit [NET_STATUS_W-1:0] value = '0;
+    if (status_first < 0) return value;
+    for (int unsigned i = 0; i < NET_STATUS_W; i++)
+    if (status_first + i < scan_out.size()) value[i] = scan_out[status_first+i];
+    return value;
+  endfunction
+
+  // Whether collar c's whole result left at TDO in the last scan, and its value
+  function bit result_seen(input int unsigned c, output bit [NET_RESULT_W-1:0] value);
+    value = '0;
+    if (result_first[c] < 0 || result_first[c] + NET_RESULT_W > scan_out.size()) return 1'b0;
+    for (int unsigned i = 0; i < NET_RESULT_W; i++) value[i] = scan_out[result_first[c]+i];
+    return 1'b1;
   endfunction
 endclass

@@ -1,8 +1,15 @@
 // Unit testbench of the TAP, the access network, the TCK-to-core bridge and the APB register file.
 `timescale 1ps / 1ps
 
+// The reference model's network and TAP classes, without the rest of the model
+package tb_access_net_pkg;
+  import amb_pkg::*;
+  `include "amb_network_model.svh"
+endpackage
+
 module tb_access
   import amb_pkg::*;
+  import tb_access_net_pkg::*;
 #(
     parameter int unsigned BUILD = 0
 );
@@ -13,6 +20,11 @@ module tb_access
   localparam time ClkHalf = 1111;  // 450 MHz
   localparam time TckHalf = 10000;  // 50 MHz
   localparam logic [31:0] IdValue = 32'h414D_4201;
+`ifdef AMB_ACCESS_NETWORK
+  localparam string Cases = "network";
+`else
+  localparam string Cases = "register";
+`endif
 
   // Register offsets and fields from the register map
   localparam logic [15:0] RegGroupCfg1 = REG_GROUP_CFG + 16'd8;
@@ -26,9 +38,8 @@ module tb_access
   localparam int unsigned CapRdata = 26;
 
   // Access network
-  localparam int unsigned NumBanks = (NumCollars + 7) / 8;
+  localparam int unsigned NumBanks = net_banks(NumCollars);
   localparam int unsigned ScanMax = 1024;
-  localparam logic [7:0] AccessKey = 8'h4B;
 
   // DUT PINS
   logic clk = 1'b0;
@@ -790,7 +801,7 @@ module tb_access
   int   tdo_idle_high = 0;
 
   // TDO is sampled just before the rising edge, as a tester does. Outside Shift-IR and Shift-DR
-  // it must be 0.
+  // it must be 0. The TAP model takes every edge the bench makes.
   task automatic tap_step(input logic tms_value, input logic tdi_value, output logic tdo_value);
     tms = tms_value;
     tdi = tdi_value;
@@ -806,208 +817,112 @@ module tb_access
   endtask
 
   // TAP AND NETWORK MODEL
-  // The controller, the instruction and every SIB, stepped on the bench's own TCK edges. At
-  // Capture-DR it lays out the active path from its SIB states, predicts every SIB and collar
-  // result bit that leaves at TDO, and at Update-DR it takes the SIB states and the REG_ACCESS
-  // start and key from what was shifted in, whatever the scan's length.
-  localparam int StTlr = 0;
-  localparam int StRti = 1;
-  localparam int StSelectDr = 2;
-  localparam int StCaptureDr = 3;
-  localparam int StShiftDr = 4;
-  localparam int StExit1Dr = 5;
-  localparam int StPauseDr = 6;
-  localparam int StExit2Dr = 7;
-  localparam int StUpdateDr = 8;
-  localparam int StSelectIr = 9;
-  localparam int StCaptureIr = 10;
-  localparam int StShiftIr = 11;
-  localparam int StExit1Ir = 12;
-  localparam int StPauseIr = 13;
-  localparam int StExit2Ir = 14;
-  localparam int StUpdateIr = 15;
+  // The network model class of the reference model follows the bench's own TCK edges. It checks
+  // every TDO bit of each NETWORK scan, gives each scan's length and the bits to shift in, and
+  // takes the SIB states and the REG_ACCESS payload from each Update-DR, whatever the scan's
+  // length. REG_ACCESS and STATUS are checked by the tests, so the model leaves their captured
+  // bits open except those that the specification fixes.
+  amb_tap_model tap_model = new(NumCollars);
+  amb_network_model net = tap_model.net;
+  int model_starts = 0;  // Update-DR with REG_ACCESS on the path that starts an access
+  int model_rejects = 0;  // and that presents start with a wrong key
+  int model_open_starts = 0;  // and whose start the model cannot tell
+  int tdo_unknown = 0;  // shift edges of NETWORK scans with TDO unknown
 
-  typedef enum int {
-    ELEM_ROOT,
-    ELEM_BANK,
-    ELEM_COLLAR,
-    ELEM_RESULT,
-    ELEM_STATUS,
-    ELEM_ACCESS
-  } elem_e;
+  task automatic model_scan_checked();
+    check(tap_model.scan_ok, tap_model.scan_message);
+  endtask
 
-  int model_state = StTlr;
-  logic [IR_W-1:0] model_ir_shift = '0;
-  logic [IR_W-1:0] model_ir = IR_IDCODE;
-  logic [2:0] model_root = '0;  // collar, status, access from bit 0
-  logic [NET_MAX_BANKS-1:0] model_bank = '0;
-  logic [MAX_COLLARS-1:0] model_collar = '0;
-  int layout_length = 0;
-  elem_e layout_kind[ScanMax];
-  int layout_index[ScanMax];
-  int model_length = 0;
-  elem_e model_kind[ScanMax];
-  int model_index[ScanMax];
-  logic [ScanMax-1:0] model_path = '0;
-  logic [ScanMax-1:0] model_known = '0;
-  int model_tdo_errors = 0;
-  int model_starts = 0;
-  int model_rejects = 0;
+  task automatic model_rising(input logic tms_value, input logic tdi_value, input logic tdo_value);
+    if (!trst_n) begin
+      if (tap_model.reset()) model_scan_checked();
+      return;
+    end
+    results_edge();
+    if (tap_model.scan_open && tap_model.state == TAP_CTRL_SHIFT_DR && $isunknown(tdo_value))
+      tdo_unknown++;
+    if (tap_model.rising(tms_value === 1'b1, tdi_value === 1'b1, tdo_value === 1'b1))
+      model_scan_checked();
+  endtask
 
-  function automatic int tap_next(input int state, input logic tms_value);
-    case (state)
-      StTlr: return tms_value ? StTlr : StRti;
-      StRti: return tms_value ? StSelectDr : StRti;
-      StSelectDr: return tms_value ? StSelectIr : StCaptureDr;
-      StCaptureDr: return tms_value ? StExit1Dr : StShiftDr;
-      StShiftDr: return tms_value ? StExit1Dr : StShiftDr;
-      StExit1Dr: return tms_value ? StUpdateDr : StPauseDr;
-      StPauseDr: return tms_value ? StExit2Dr : StPauseDr;
-      StExit2Dr: return tms_value ? StUpdateDr : StShiftDr;
-      StUpdateDr: return tms_value ? StSelectDr : StRti;
-      StSelectIr: return tms_value ? StTlr : StCaptureIr;
-      StCaptureIr: return tms_value ? StExit1Ir : StShiftIr;
-      StShiftIr: return tms_value ? StExit1Ir : StShiftIr;
-      StExit1Ir: return tms_value ? StUpdateIr : StPauseIr;
-      StPauseIr: return tms_value ? StExit2Ir : StPauseIr;
-      StExit2Ir: return tms_value ? StUpdateIr : StShiftIr;
-      default: return tms_value ? StSelectDr : StRti;
-    endcase
+  task automatic model_falling();
+    amb_net_tri_e starts;
+    if (!trst_n || !tap_model.falling() || !net.last_access_on) return;
+    starts = amb_network_model::starts(net.last_payload, net.last_payload_known);
+    if (starts == NET_YES) model_starts++;
+    else if (amb_network_model::key_error(net.last_payload, net.last_payload_known) == NET_YES)
+      model_rejects++;
+    else if (starts == NET_UNKNOWN) model_open_starts++;
+  endtask
+
+  always @(negedge trst_n) if (tap_model.reset()) model_scan_checked();
+
+  // Collar results: a change is accepted with the value before it up to the fifth rising edge of
+  // TCK, counted from the first edge at least half a period after the change, and alone from then.
+  // A value that stood from the start is taken as a change at the first edge.
+  logic [MAX_COLLARS-1:0][NET_RESULT_W-1:0] result_last;
+  bit [MAX_COLLARS-1:0] result_taken = '0;
+  time result_change[MAX_COLLARS];
+  int result_edges[MAX_COLLARS];
+
+  initial for (int c = 0; c < int'(MAX_COLLARS); c++) result_edges[c] = -1;
+
+  function automatic void result_note(input int c);
+    if (net == null || (result_taken[c] && collar_result[c] === result_last[c])) return;
+    result_taken[c]  = 1'b1;
+    result_last[c]   = collar_result[c];
+    result_change[c] = $time;
+    result_edges[c]  = 0;
+    if ($isunknown(collar_result[c])) net.set_result_any(c);
+    else net.result_accept[c][collar_result[c]] = 1'b1;
   endfunction
+
+  always @(collar_result) for (int c = 0; c < int'(NumCollars); c++) result_note(c);
+
+  task automatic results_edge();
+    for (int c = 0; c < int'(NumCollars); c++) begin
+      result_note(c);
+      if (result_edges[c] < 0) continue;
+      if ($time - result_change[c] >= TckHalf) result_edges[c]++;
+      if (result_edges[c] < 5) continue;
+      result_edges[c] = -1;
+      if ($isunknown(result_last[c])) net.set_result_any(c);
+      else net.set_result(c, result_last[c]);
+    end
+  endtask
 
   function automatic logic [3:0] result_expected(input int c);
     return {collar_not_repairable[c], collar_repair_needed[c], collar_fail[c], collar_done[c]};
   endfunction
 
-  function automatic logic [NET_ROOT_SIBS+NET_MAX_BANKS+MAX_COLLARS-1:0] sib_open_expected();
-    return {model_collar, model_bank, model_root};
+  // SIB configurations in the bit numbering of sib_open: root SIBs (collar, status, access from
+  // bit 0), then bank SIBs, then collar SIBs
+  function automatic amb_net_cfg_t net_cfg(input logic [2:0] root,
+                                           input logic [NET_MAX_BANKS-1:0] bank,
+                                           input logic [MAX_COLLARS-1:0] collar);
+    return {collar, bank, root};
   endfunction
 
-  task automatic model_tap_reset();
-    model_state = StTlr;
-    model_ir = IR_IDCODE;
-    model_root = '0;
-    model_bank = '0;
-    model_collar = '0;
-  endtask
+  function automatic logic [2:0] net_root();
+    return net.sib[NET_ROOT_SIBS-1:0];
+  endfunction
 
-  always @(negedge trst_n) model_tap_reset();
+  function automatic logic [NET_MAX_BANKS-1:0] net_bank();
+    return net.sib[NET_ROOT_SIBS+:NET_MAX_BANKS];
+  endfunction
 
-  task automatic layout_add(input elem_e kind, input int index);
-    layout_kind[layout_length]  = kind;
-    layout_index[layout_length] = index;
-    layout_length++;
-  endtask
+  function automatic logic [MAX_COLLARS-1:0] net_collar();
+    return net.sib[NET_ROOT_SIBS+NET_MAX_BANKS+:MAX_COLLARS];
+  endfunction
 
-  // Active path from the TDO side, from the model's SIB states
-  task automatic net_layout();
-    layout_length = 0;
-    layout_add(ELEM_ROOT, 0);
-    if (model_root[0]) begin
-      for (int b = 0; b < int'(NumBanks); b++) begin
-        layout_add(ELEM_BANK, b);
-        if (model_bank[b]) begin
-          for (int c = 8 * b; c < 8 * b + 8 && c < int'(NumCollars); c++) begin
-            layout_add(ELEM_COLLAR, c);
-            if (model_collar[c]) for (int k = 0; k < 4; k++) layout_add(ELEM_RESULT, 4 * c + k);
-          end
-        end
-      end
-    end
-    layout_add(ELEM_ROOT, 1);
-    if (model_root[1]) for (int k = 0; k < 32; k++) layout_add(ELEM_STATUS, k);
-    layout_add(ELEM_ROOT, 2);
-    if (model_root[2]) for (int k = 0; k < int'(NET_ACCESS_W); k++) layout_add(ELEM_ACCESS, k);
-  endtask
-
-  // REG_ACCESS and STATUS are checked by the tests, so their captured bits are taken as the
-  // bridge presents them and not compared at TDO.
-  task automatic model_capture();
-    logic [3:0] result;
-    net_layout();
-    model_length = layout_length;
-    model_path   = '0;
-    model_known  = '0;
-    for (int i = 0; i < layout_length; i++) begin
-      model_kind[i]  = layout_kind[i];
-      model_index[i] = layout_index[i];
-      model_known[i] = 1'b1;
-      case (layout_kind[i])
-        ELEM_ROOT:   model_path[i] = model_root[layout_index[i]];
-        ELEM_BANK:   model_path[i] = model_bank[layout_index[i]];
-        ELEM_COLLAR: model_path[i] = model_collar[layout_index[i]];
-        ELEM_RESULT: begin
-          result = result_expected(layout_index[i] / 4);
-          model_path[i] = result[layout_index[i]%4];
-        end
-        ELEM_STATUS: begin
-          model_path[i]  = status_capture_value[layout_index[i]];
-          model_known[i] = 1'b0;
-        end
-        default: begin
-          model_path[i]  = access_capture_value[layout_index[i]];
-          model_known[i] = 1'b0;
-        end
-      endcase
-    end
-  endtask
-
-  task automatic model_update();
-    logic has_access;
-    logic start;
-    logic [7:0] key;
-    has_access = 1'b0;
-    start = 1'b0;
-    key = '0;
-    for (int i = 0; i < model_length; i++) begin
-      case (model_kind[i])
-        ELEM_ROOT: model_root[model_index[i]] = model_path[i];
-        ELEM_BANK: model_bank[model_index[i]] = model_path[i];
-        ELEM_COLLAR: model_collar[model_index[i]] = model_path[i];
-        ELEM_ACCESS: begin
-          has_access = 1'b1;
-          if (model_index[i] == 0) start = model_path[i];
-          if (model_index[i] >= 1 && model_index[i] <= 8) key[model_index[i]-1] = model_path[i];
-        end
-        default: ;
-      endcase
-    end
-    if (has_access && start) begin
-      if (key == AccessKey) model_starts++;
-      else model_rejects++;
-    end
-  endtask
-
-  task automatic model_rising(input logic tms_value, input logic tdi_value, input logic tdo_value);
-    if (!trst_n) begin
-      model_tap_reset();
-      return;
-    end
-    case (model_state)
-      StTlr: model_tap_reset();
-      StCaptureIr: model_ir_shift = 4'b0001;
-      StShiftIr: model_ir_shift = {tdi_value, model_ir_shift[IR_W-1:1]};
-      StUpdateIr: model_ir = model_ir_shift;
-      StCaptureDr: if (model_ir == IR_NETWORK) model_capture();
-      StShiftDr: begin
-        if (model_ir == IR_NETWORK) begin
-          if (model_known[0] && tdo_value !== model_path[0]) begin
-            model_tdo_errors++;
-            $display("%0t ERROR network TDO %b, model %b", $time, tdo_value, model_path[0]);
-          end
-          model_path = model_path >> 1;
-          model_known = model_known >> 1;
-          model_path[model_length-1] = tdi_value;
-          model_known[model_length-1] = 1'b1;
-        end
-      end
-      default: ;
-    endcase
-    model_state = tap_next(model_state, tms_value);
-  endtask
-
-  task automatic model_falling();
-    if (trst_n && model_state == StUpdateDr && model_ir == IR_NETWORK) model_update();
+  // Every SIB update flop the model knows against the network's
+  task automatic sib_check(input string what);
+    amb_net_cfg_t expected = net.current();
+    int wrong = 0;
+    for (int s = 0; s < int'(NET_SIBS); s++)
+      if ((!net.sib_exists(s) || net.sib_known[s]) && sib_open[s] !== expected[s]) wrong++;
+    check(wrong == 0, $sformatf(
+          "%s: SIB update flops %h, model %s", what, sib_open, net.config_text()));
   endtask
 
   task automatic tap_idle(input int steps);
@@ -1065,62 +980,55 @@ module tb_access
     check_value(32'(captured), 32'(4'b0001), "IR capture value");
   endtask
 
-  // Scan vector for the active path: SIBs take root, bank and collar, REG_ACCESS takes access_in
-  function automatic logic [ScanMax-1:0] net_vector(
-      input logic [2:0] root, input logic [NET_MAX_BANKS-1:0] bank,
-      input logic [MAX_COLLARS-1:0] collar, input logic [63:0] access_in);
-    logic [ScanMax-1:0] value;
-    value = '0;
-    for (int i = 0; i < layout_length; i++) begin
-      case (layout_kind[i])
-        ELEM_ROOT: value[i] = root[layout_index[i]];
-        ELEM_BANK: value[i] = bank[layout_index[i]];
-        ELEM_COLLAR: value[i] = collar[layout_index[i]];
-        ELEM_ACCESS: value[i] = access_in[layout_index[i]];
-        default: ;
-      endcase
-    end
+  // Scan vector from the model for the present path: SIBs take next, REG_ACCESS takes access_in
+  function automatic logic [ScanMax-1:0] net_vector(input amb_net_cfg_t next,
+                                                    input logic [63:0] access_in);
+    amb_net_bits_t bits = net.scan_bits(next, amb_net_access_t'(access_in));
+    logic [ScanMax-1:0] value = '0;
+    foreach (bits[i]) value[i] = bits[i];
     return value;
   endfunction
 
-  // One scan of the whole active path as the model lays it out; returns what REG_ACCESS, STATUS
-  // and the collar results captured
+  // One scan of the whole active path as the model gives it; returns what REG_ACCESS, STATUS and
+  // the collar results captured
   task automatic net_scan(input logic [2:0] root, input logic [NET_MAX_BANKS-1:0] bank,
                           input logic [MAX_COLLARS-1:0] collar, input logic [63:0] access_in,
                           output logic [63:0] access_out, output logic [31:0] status_out,
                           output logic [MAX_COLLARS-1:0][3:0] result_out);
     logic [ScanMax-1:0] value;
     logic [ScanMax-1:0] captured;
-    check(model_ir == IR_NETWORK, "bench: network scan with NETWORK selected");
-    net_layout();
-    value = net_vector(root, bank, collar, access_in);
-    tap_shift_dr_wide(layout_length, value, captured);
+    int length;
+    int access_at;
+    int status_at;
+    int result_at[MAX_COLLARS];
+    check(tap_model.ir == IR_NETWORK, "bench: network scan with NETWORK selected");
+    length = int'(net.length());
+    access_at = net.position(NET_ELEM_ACCESS, 0, 0);
+    status_at = net.position(NET_ELEM_STATUS, 0, 0);
+    for (int c = 0; c < int'(NumCollars); c++) result_at[c] = net.position(NET_ELEM_RESULT, c, 0);
+    value = net_vector(net_cfg(root, bank, collar), access_in);
+    tap_shift_dr_wide(length, value, captured);
     access_out = '0;
     status_out = '0;
     result_out = '0;
-    for (int i = 0; i < layout_length; i++) begin
-      case (layout_kind[i])
-        ELEM_ACCESS: access_out[layout_index[i]] = captured[i];
-        ELEM_STATUS: status_out[layout_index[i]] = captured[i];
-        ELEM_RESULT: result_out[layout_index[i]/4][layout_index[i]%4] = captured[i];
-        default: ;
-      endcase
-    end
-    check(sib_open == sib_open_expected(), $sformatf(
-          "SIB update flops %h after the scan, model %h", sib_open, sib_open_expected()));
+    if (access_at >= 0) access_out = 64'(captured[access_at+:NET_ACCESS_W]);
+    if (status_at >= 0) status_out = captured[status_at+:32];
+    for (int c = 0; c < int'(NumCollars); c++)
+      if (result_at[c] >= 0) result_out[c] = captured[result_at[c]+:4];
+    sib_check("after the scan");
   endtask
 
   task automatic net_roots(input logic [2:0] root);
     logic [63:0] access_out;
     logic [31:0] status_out;
     logic [MAX_COLLARS-1:0][3:0] result_out;
-    net_scan(root, model_bank, model_collar, '0, access_out, status_out, result_out);
+    net_scan(root, net_bank(), net_collar(), '0, access_out, status_out, result_out);
   endtask
 
   // REG_ACCESS alone on the path
   task automatic access_select();
     tap_select(IR_NETWORK);
-    if (model_root != 3'b100) net_roots(3'b100);
+    if (net_root() != 3'b100) net_roots(3'b100);
   endtask
 
   // STATUS alone on the path, then one capture of it
@@ -1129,27 +1037,27 @@ module tb_access
     logic [31:0] status_out;
     logic [MAX_COLLARS-1:0][3:0] result_out;
     tap_select(IR_NETWORK);
-    if (model_root != 3'b010) net_roots(3'b010);
-    net_scan(model_root, model_bank, model_collar, '0, access_out, status_out, result_out);
+    if (net_root() != 3'b010) net_roots(3'b010);
+    net_scan(net_root(), net_bank(), net_collar(), '0, access_out, status_out, result_out);
     value = 64'(status_out);
   endtask
 
   function automatic logic [63:0] access_word_key(input logic start, input logic [7:0] key,
                                                   input logic write, input logic [15:0] addr,
                                                   input logic [31:0] data);
-    return 64'({data, addr, write, key, start});
+    return 64'(amb_network_model::payload(start, write, addr, data, key));
   endfunction
 
   function automatic logic [63:0] access_word(input logic start, input logic write,
                                               input logic [15:0] addr, input logic [31:0] data);
-    return access_word_key(start, AccessKey, write, addr, data);
+    return access_word_key(start, NET_ACCESS_KEY, write, addr, data);
   endfunction
 
   task automatic tap_scan_word(input logic [63:0] word, output logic [63:0] captured);
     logic [31:0] status_out;
     logic [MAX_COLLARS-1:0][3:0] result_out;
-    check(model_ir == IR_NETWORK && model_root[2], "bench: REG_ACCESS on the path");
-    net_scan(model_root, model_bank, model_collar, word, captured, status_out, result_out);
+    check(tap_model.ir == IR_NETWORK && net.access_on(), "bench: REG_ACCESS on the path");
+    net_scan(net_root(), net_bank(), net_collar(), word, captured, status_out, result_out);
   endtask
 
   task automatic tap_scan(input logic start, input logic write, input logic [15:0] addr,
@@ -1162,14 +1070,15 @@ module tb_access
                                     input logic [31:0] data);
     logic bit_out;
     logic [ScanMax-1:0] value;
-    check(model_ir == IR_NETWORK && model_root[2], "bench: REG_ACCESS on the path");
-    net_layout();
-    value = net_vector(model_root, model_bank, model_collar, access_word(start, write, addr, data));
+    int length;
+    check(tap_model.ir == IR_NETWORK && net.access_on(), "bench: REG_ACCESS on the path");
+    length = int'(net.length());
+    value  = net_vector(net.current(), access_word(start, write, addr, data));
     tap_step(1'b1, 1'b0, bit_out);
     tap_step(1'b0, 1'b0, bit_out);
     tap_step(1'b0, 1'b0, bit_out);
-    for (int i = 0; i < layout_length; i++) begin
-      tap_step(i == layout_length - 1, value[i], bit_out);
+    for (int i = 0; i < length; i++) begin
+      tap_step(i == length - 1, value[i], bit_out);
     end
     tap_step(1'b1, 1'b0, bit_out);
   endtask
@@ -1363,6 +1272,7 @@ module tb_access
     check(last_waits == 1, $sformatf("one wait state on a register read, seen %0d", last_waits));
   endtask
 
+`ifndef AMB_ACCESS_NETWORK
   task automatic test_reset_values();
     amb_run_cfg_t reset_cfg;
     logic [31:0] expected;
@@ -1938,6 +1848,7 @@ module tb_access
     collar_delay = 12;
   endtask
 
+`else
   // ACCESS NETWORK
   // Shifts the path's own contents twice: the first copy leaves at TDO after exactly the path
   // length, and the second leaves every SIB as it was.
@@ -1946,19 +1857,18 @@ module tb_access
     logic [ScanMax-1:0] captured;
     int length;
     int wrong;
-    check(model_ir == IR_NETWORK, "bench: length check with NETWORK selected");
-    net_layout();
-    length = layout_length;
+    check(tap_model.ir == IR_NETWORK, "bench: length check with NETWORK selected");
+    length = int'(net.length());
     check(length == expected, $sformatf(
           "%s: model path %0d bits, expected %0d", what, length, expected));
-    value = net_vector(model_root, model_bank, model_collar, '0);
+    value = net_vector(net.current(), '0);
     for (int i = 0; i < length; i++) value[length+i] = value[i];
     tap_shift_dr_wide(2 * length, value, captured);
     wrong = 0;
     for (int i = 0; i < length; i++) if (captured[length+i] !== value[i]) wrong++;
     check(wrong == 0, $sformatf(
           "%s: %0d bits of the %0d-bit path came back wrong", what, wrong, length));
-    check(sib_open == sib_open_expected(), {what, ": SIBs unchanged by the length check"});
+    sib_check({what, ": SIBs unchanged by the length check"});
   endtask
 
   // Every collar result open from a closed network, three scans, then one read
@@ -1969,16 +1879,25 @@ module tb_access
     logic [MAX_COLLARS-1:0] collars;
     banks   = NET_MAX_BANKS'((9'd1 << NumBanks) - 9'd1);
     collars = build_collars();
-    net_scan(model_root | 3'b001, model_bank, model_collar, '0, access_out, status_out, results);
-    net_scan(model_root, banks, model_collar, '0, access_out, status_out, results);
-    net_scan(model_root, model_bank, collars, '0, access_out, status_out, results);
-    net_scan(model_root, model_bank, model_collar, '0, access_out, status_out, results);
+    net_scan(net_root() | 3'b001, net_bank(), net_collar(), '0, access_out, status_out, results);
+    net_scan(net_root(), banks, net_collar(), '0, access_out, status_out, results);
+    net_scan(net_root(), net_bank(), collars, '0, access_out, status_out, results);
+    net_scan(net_root(), net_bank(), net_collar(), '0, access_out, status_out, results);
   endtask
 
+  // Each collar's result against the one value the model accepts, which follows the result inputs
   task automatic check_results(input logic [MAX_COLLARS-1:0][3:0] results, input string what);
     int wrong;
     wrong = 0;
-    for (int c = 0; c < int'(NumCollars); c++) if (results[c] !== result_expected(c)) wrong++;
+    for (int c = 0; c < int'(NumCollars); c++)
+      if ($countones(
+              net.result_accept[c]
+          ) != 1 || $isunknown(
+              results[c]
+          ) || !net.result_accept[c][results[c]] || results[c] !== result_expected(
+              c
+          ))
+        wrong++;
     check(wrong == 0, $sformatf("%s: %0d collar results differ", what, wrong));
   endtask
 
@@ -1987,8 +1906,8 @@ module tb_access
   task automatic poll_any(output logic [63:0] value);
     logic [31:0] status_out;
     logic [MAX_COLLARS-1:0][3:0] result_out;
-    if (!model_root[2]) net_roots(model_root | 3'b100);
-    net_scan(model_root, model_bank, model_collar, '0, value, status_out, result_out);
+    if (!net.access_on()) net_roots(net_root() | 3'b100);
+    net_scan(net_root(), net_bank(), net_collar(), '0, value, status_out, result_out);
   endtask
 
   // Scan of a given number of bits, ended through Update-DR or into Test-Logic-Reset
@@ -2046,8 +1965,8 @@ module tb_access
     collar_repair_needed  = ~analysis_pattern(0) & build_collars();
     collar_not_repairable = analysis_pattern(0);
     tap_idle(2);
-    net_roots(model_root);
-    net_scan(model_root, model_bank, model_collar, '0, value, status_out, results);
+    net_roots(net_root());
+    net_scan(net_root(), net_bank(), net_collar(), '0, value, status_out, results);
     check_results(results, "collar results after a change");
     collar_repair_needed  = analysis_pattern(0);
     collar_not_repairable = analysis_pattern(1);
@@ -2058,7 +1977,7 @@ module tb_access
     net_length_check(3, "collar segment closed");
     net_roots(3'b001);
     net_length_check(full, "collar segment reopened with its inner configuration");
-    net_scan(model_root, model_bank & ~NET_MAX_BANKS'(1), model_collar, '0, value, status_out,
+    net_scan(net_root(), net_bank() & ~NET_MAX_BANKS'(1), net_collar(), '0, value, status_out,
              results);
     net_length_check(full - 5 * ((NumCollars < 8) ? int'(NumCollars) : 8), "bank 0 closed");
     check_results(results, "collar results before bank 0 closed");
@@ -2078,9 +1997,9 @@ module tb_access
     apb_read(REG_HAMMER_COUNT, hammer);
     started_before = tap_started.size();
     rejects_before = model_rejects;
-    wrong_keys[0]  = AccessKey ^ 8'h01;
-    wrong_keys[1]  = AccessKey ^ 8'h80;
-    wrong_keys[2]  = {AccessKey[6:0], 1'b1};
+    wrong_keys[0]  = NET_ACCESS_KEY ^ 8'h01;
+    wrong_keys[1]  = NET_ACCESS_KEY ^ 8'h80;
+    wrong_keys[2]  = {NET_ACCESS_KEY[6:0], 1'b1};
     wrong_keys[3]  = 8'h00;
     foreach (wrong_keys[k]) begin
       tap_scan_word(access_word_key(1'b1, wrong_keys[k], 1'b1, REG_HAMMER_COUNT, 32'h1234), value);
@@ -2106,12 +2025,10 @@ module tb_access
       access_select();
       tap_poll(value);
       started_before = tap_started.size();
-      starts_before  = model_starts;
+      starts_before = model_starts;
       rejects_before = model_rejects;
-      net_layout();
-      vector = net_vector(model_root, model_bank, model_collar,
-                          access_word(1'b1, 1'b0, REG_SHAPE0 + 16'h18, '0));
-      net_scan_bits(layout_length + delta, vector, 1'b0);
+      vector = net_vector(net.current(), access_word(1'b1, 1'b0, REG_SHAPE0 + 16'h18, '0));
+      net_scan_bits(int'(net.length()) + delta, vector, 1'b0);
       check(model_starts == starts_before, $sformatf("model: %0d bits off starts nothing", delta));
       poll_any(value);
       check(value[CapRejected] == (model_rejects != rejects_before) && !value[CapReady], $sformatf(
@@ -2129,10 +2046,8 @@ module tb_access
     access_select();
     tap_poll(value);
     started_before = tap_started.size();
-    starts_before  = model_starts;
-    net_layout();
-    vector = net_vector(model_root, model_bank, model_collar,
-                        access_word(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h4321));
+    starts_before = model_starts;
+    vector = net_vector(net.current(), access_word(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h4321));
     net_scan_bits(30, vector, 1'b1);
     check(model_starts == starts_before, "model: Test-Logic-Reset from Shift-DR starts nothing");
     access_select();
@@ -2146,7 +2061,7 @@ module tb_access
     // A start in the scan that closes the access SIB is performed, once
     apb_write(REG_HAMMER_COUNT, 32'h11);
     started_before = tap_started.size();
-    net_scan(3'b000, model_bank, model_collar, access_word(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h5A),
+    net_scan(3'b000, net_bank(), net_collar(), access_word(1'b1, 1'b1, REG_HAMMER_COUNT, 32'h5A),
              value, status_out, results);
     tap_idle(10);
     check(tap_started.size() == started_before + 1, "write started in the closing scan");
@@ -2170,7 +2085,7 @@ module tb_access
 
     // The same with a read
     started_before = tap_started.size();
-    net_scan(3'b000, model_bank, model_collar, access_word(1'b1, 1'b0, REG_ID, '0), value,
+    net_scan(3'b000, net_bank(), net_collar(), access_word(1'b1, 1'b0, REG_ID, '0), value,
              status_out, results);
     tap_idle(10);
     net_roots(3'b100);
@@ -2185,11 +2100,14 @@ module tb_access
     tap_idle(10);
     started_before = tap_started.size();
     rejects_before = model_rejects;
+    // The result of the read is held by now, and its capture is what the update acts on
+    net.access_expect(1'b1, 1'b0, 1'b0, 1'b0, IdValue, 1'b1);
     tap_step(1'b1, 1'b0, unused);
     tap_step(1'b0, 1'b0, unused);
     tap_step(1'b1, 1'b0, unused);
     tap_step(1'b1, 1'b0, unused);
     tap_step(1'b0, 1'b0, unused);
+    net.access_unknown();
     check(model_rejects == rejects_before + 1, "model: the captured word is a rejected start");
     tap_poll(value);
     check(value[3:0] == 4'b0110, $sformatf("capture after a scan with no shift %h", value[3:0]));
@@ -2736,6 +2654,9 @@ module tb_access
     fifo_queue.delete();
   endtask
 
+`endif
+
+`ifndef AMB_ACCESS_NETWORK
   task automatic test_online();
     logic [31:0] value;
     logic [MAX_COLLARS-1:0] present;
@@ -3597,8 +3518,23 @@ module tb_access
     access_select();
   endtask
 
+`endif
+
+  // The register cases and the network cases are built apart (AMB_ACCESS_NETWORK), so that each
+  // C++ compile is smaller and the two can run side by side. Each starts from the reset.
   initial begin
+    check(net != null && net == tap_model.net, "bench: network model in place");
     test_reset_and_first_access();
+`ifdef AMB_ACCESS_NETWORK
+    test_network();
+    test_tap_reset_mid_access();
+    test_core_reset_mid_access();
+    test_reset_parity();
+    test_tap_capture_reset();
+    test_tap_reset_combinations();
+    test_tap_reset_started();
+    test_core_reset_answer_crossing();
+`else
     test_reset_values();
     test_shadows();
     test_strobes();
@@ -3613,36 +3549,36 @@ module tb_access
     test_collar_window();
     test_tap_basic();
     test_tap_access();
-    test_network();
     test_collar_count();
-    test_tap_reset_mid_access();
-    test_core_reset_mid_access();
     test_ecc_registers();
     test_ecc_interrupts();
-    test_reset_parity();
-    test_tap_capture_reset();
-    test_tap_reset_combinations();
-    test_tap_reset_started();
-    test_core_reset_answer_crossing();
     test_powerup_load();
     test_same_cycle();
+`endif
     check(tdo_enable_errors == 0, $sformatf("tdo_en wrong on %0d shift edges", tdo_enable_errors));
     check(tdo_idle_high == 0, $sformatf("tdo high outside a shift state on %0d edges", tdo_idle_high
           ));
-    check(model_tdo_errors == 0, $sformatf(
-          "network TDO differs from the model on %0d bits", model_tdo_errors));
+    check(tap_model.mismatches == 0 && tap_model.scans > 0, $sformatf(
+          "network TDO differs from the model in %0d of %0d scans",
+          tap_model.mismatches,
+          tap_model.scans
+          ));
+    check(tdo_unknown == 0, $sformatf("network TDO unknown on %0d shift edges", tdo_unknown));
+    check(model_open_starts == 0, $sformatf(
+          "the model could not tell whether %0d updates start an access", model_open_starts));
     wait_clk(10);
     if (errors == 0) begin
-      $display("PASS tb_access build %0d: %0d checks", BUILD, checks);
+      $display("PASS tb_access build %0d %s cases: %0d checks", BUILD, Cases, checks);
     end else begin
-      $display("FAIL tb_access build %0d: %0d of %0d checks failed", BUILD, errors, checks);
+      $display("FAIL tb_access build %0d %s cases: %0d of %0d checks failed", BUILD, Cases, errors,
+               checks);
     end
     $finish;
   end
 
   initial begin
     #(1_000_000_000);
-    $display("FAIL tb_access build %0d: timeout", BUILD);
+    $display("FAIL tb_access build %0d %s cases: timeout", BUILD, Cases);
     $finish;
   end
 

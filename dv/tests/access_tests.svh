@@ -1956,19 +1956,183 @@ class amb_test_func_reset extends amb_access_test;
 endclass
 
 // TAP DRIVEN BY OPENOCD
+// March C- in raw mode on every group of the default build, driven from OpenOCD's script with
+// faults injected in several collars. The script reads every COLLAR_STATUS through REG_ACCESS and
+// then every collar result in one network scan. A follower of the pins takes both reads and
+// compares them with each collar's result from the reference model: the fail of its March run and
+// the repair allocation over the fault map of that run.
 class amb_test_openocd_march extends amb_access_test;
+  amb_tap_model pins;
+  bit [NET_RESULT_W-1:0] expected[];
+  int unsigned status_reads[];  // COLLAR_STATUS reads through REG_ACCESS checked per collar
+  int unsigned result_reads[];  // network scans that carried the collar's whole result
+  bit pending = 1'b0;  // an access started by the script and not yet answered
+  bit pending_write;
+  logic [15:0] pending_addr;
+
   function new();
     manual_power = 1'b1;
+  endfunction
+
+  // FAULT PLAN
+  function amb_fault_array array_of(input int unsigned c);
+    amb_fault_array array = sram_get(c, 1'b0);
+    if (array == null) error($sformatf("no SRAM model registered for collar %0d", c));
+    return array;
+  endfunction
+
+  function void inject(input int unsigned c, input amb_fault fault);
+    array_of(c).inject(fault);
+    info($sformatf("collar %0d: %s", c, fault.describe()));
+  endfunction
+
+  function void stuck_cell(input int unsigned c, input int unsigned word = 0,
+                           input bit random_word = 1'b1);
+    amb_fault_stuck fault;
+    amb_fault_array array = array_of(c);
+    fault = new(
+        random_word ? $urandom_range(
+            array.words - 1
+        ) : word,
+        $urandom_range(
+            int'(cfg.shape[c].data_bits) - 1
+        ),
+        $urandom_range(
+            1, 0
+        ) != 0
+    );
+    inject(c, fault);
+  endfunction
+
+  function void bad_io(input int unsigned c, input int unsigned io);
+    amb_fault_io_stuck fault;
+    fault = new(io, $urandom_range(1, 0) != 0);
+    inject(c, fault);
+  endfunction
+
+  function void bad_row(input int unsigned c, input int unsigned row);
+    amb_fault_row_stuck fault;
+    amb_fault_array array = array_of(c);
+    fault = new(row, array.mux, array.io_w);
+    inject(c, fault);
+  endfunction
+
+  // Collar c's result after raw March C- on its arrays as they stand: done, the model's fail, and
+  // for a collar with spares the exhaustive allocator's verdict on the run's fault map
+  function bit [NET_RESULT_W-1:0] predict(input int unsigned c, output string text);
+    amb_fault_array spare = sram_get(c, 1'b1);
+    amb_march_interp model;
+    amb_repair_map map;
+    amb_repair_t repair;
+    bit repairable;
+    bit [NET_RESULT_W-1:0] value;
+    model = new(cfg.shape[c], c, array_of(c).clone(), spare != null ? spare.clone() : null);
+    model.run(amb_march_prog::march_cm(), MODE_RAW);
+    map = new(cfg.shape[c]);
+    foreach (model.records[k]) map.add_fail(model.records[k].addr, model.records[k].fail_bits);
+    value = {2'b00, model.records.size() != 0, 1'b1};
+    text  = $sformatf("%0d failing reads", model.records.size());
+    if (cfg.shape[c].bira == BIRA_NONE) return value;
+    repairable = amb_repair_alloc::allocate(map, repair);
+    value[3]   = !repairable;
+    value[2]   = repairable && amb_fuse_image::used_entries(repair) != 0;
+    if (repairable)
+      text = $sformatf(
+          "%s, repairable with %0d spares", text, amb_fuse_image::used_entries(repair)
+      );
+    else text = {text, ", not repairable"};
+    return value;
+  endfunction
+
+  // PIN FOLLOWER
+  task automatic follow_rising();
+    forever begin
+      @(posedge env.vif.tck);
+      if (env.vif.trst_n !== 1'b1) begin
+        if (pins.reset()) scan_checked();
+      end else if (pins.rising(
+              env.vif.tms === 1'b1, env.vif.tdi === 1'b1, env.vif.tdo === 1'b1
+          )) begin
+        scan_checked();
+      end
+    end
+  endtask
+
+  task automatic follow_falling();
+    forever begin
+      @(negedge env.vif.tck);
+      if (env.vif.trst_n === 1'b1 && pins.falling() && pins.net.last_access_on) begin
+        amb_net_tri_e starts = amb_network_model::starts(
+            pins.net.last_payload, pins.net.last_payload_known
+        );
+        check(starts != NET_UNKNOWN,
+              "the model cannot tell whether a script scan starts an access");
+        if (starts == NET_YES) begin
+          pending = 1'b1;
+          pending_write = pins.net.last_payload[NET_IN_WRITE];
+          pending_addr = pins.net.last_payload[NET_IN_ADDR_LSB+:16];
+        end
+      end
+    end
+  endtask
+
+  task automatic follow_reset();
+    forever begin
+      @(negedge env.vif.trst_n);
+      if (pins.reset()) scan_checked();
+      pending = 1'b0;
+    end
+  endtask
+
+  // A NETWORK scan of the script, its TDO bits checked against the model: collar results that it
+  // carried, and the COLLAR_STATUS read that its REG_ACCESS capture answered
+  function void scan_checked();
+    amb_net_access_t seen;
+    check(pins.scan_ok, pins.scan_message);
+    foreach (expected[c]) begin
+      bit [NET_RESULT_W-1:0] value;
+      if (!pins.result_seen(c, value)) continue;
+      result_reads[c]++;
+      check(value == expected[c], $sformatf(
+            "collar %0d result 0x%0h in a network scan, model 0x%0h", c, value, expected[c]));
+    end
+    if (pins.access_first < 0 || pins.access_first + NET_OUT_RDATA_LSB + 32 > pins.scan_out.size())
+      return;
+    seen = pins.access_seen();
+    if (seen[NET_OUT_READY] !== 1'b1) return;
+    check(pending, $sformatf("REG_ACCESS answer 0x%015h with no access started", seen));
+    if (pending && !pending_write && pending_addr >= REG_COLLAR_STATUS &&
+        pending_addr < REG_COLLAR_STATUS + 16'(4 * cfg.num_collars)) begin
+      int unsigned c = int'(pending_addr - REG_COLLAR_STATUS) / 4;
+      logic [31:0] rdata = seen[NET_OUT_RDATA_LSB+:32];
+      status_reads[c]++;
+      check(
+          seen[NET_OUT_ERROR] === 1'b0 && rdata[31:NET_RESULT_W] == '0 &&
+            rdata[NET_RESULT_W-1:0] == expected[c],
+          $sformatf(
+          "COLLAR_STATUS %0d reads 0x%08h through REG_ACCESS (error %0b), model 0x%0h",
+          c,
+          rdata,
+          seen[NET_OUT_ERROR],
+          expected[c]
+          ));
+    end
+    pending = 1'b0;
   endfunction
 
   virtual task run();
     string port_file;
     int unsigned commands;
     logic [31:0] value;
+    bit any_fail = 1'b0;
     amb_tap_follower follower;
     amb_tap_state_e paused[4] = '{TS_PAUSE_IR, TS_EXIT2_IR, TS_PAUSE_DR, TS_EXIT2_DR};
     if (!$value$plusargs("BITBANG_PORT_FILE=%s", port_file)) begin
       error("openocd_march needs +BITBANG and +BITBANG_PORT_FILE");
+      return;
+    end
+    if (build != 0) begin
+      error($sformatf("openocd_march has no fault plan for build %0d", build));
       return;
     end
     env.vif.tck = 1'b0;
@@ -1977,9 +2141,37 @@ class amb_test_openocd_march extends amb_access_test;
     env.vif.trst_n = 1'b1;
     env.release_core();
     env.wait_clk(20);
+
+    // Faults that need one spare, more spares than the collar has, or none, over ESP, RM and WORD
+    stuck_cell(2);  // ESP
+    bad_row(5, 9);  // ESP, one spare row
+    stuck_cell(8);  // ESP with one spare row and one column entry, three cells
+    stuck_cell(8);
+    stuck_cell(8);
+    for (int unsigned w = 0; w < 3; w++) stuck_cell(9, w * 97 + 5, 1'b0);  // WORD, three words
+    bad_io(10, 3);  // ESP, two column entries and no spare row, three IOs
+    bad_io(10, 7);
+    bad_io(10, 20);
+    for (int unsigned w = 0; w < 9; w++) stuck_cell(13, w * 11, 1'b0);  // WORD, nine words
+    stuck_cell(15);  // WORD
+    expected = new[int'(cfg.num_collars)];
+    status_reads = new[int'(cfg.num_collars)];
+    result_reads = new[int'(cfg.num_collars)];
+    foreach (expected[c]) begin
+      string text;
+      expected[c] = predict(c, text);
+      any_fail |= expected[c][1];
+      info($sformatf("collar %0d: model result 0x%0h (%s)", c, expected[c], text));
+    end
+
+    pins = new(cfg.num_collars);
+    foreach (expected[c]) pins.net.set_result(c, expected[c]);
     follower = new(env.vif);
     fork
       follower.run();
+      follow_rising();
+      follow_falling();
+      follow_reset();
     join_none
     env.bitbang_serve(port_file, commands);
     info($sformatf("OpenOCD sent %0d pin changes", commands));
@@ -1991,22 +2183,36 @@ class amb_test_openocd_march extends amb_access_test;
       check(follower.count(paused[i]) > 0, $sformatf("OpenOCD never took %s", paused[i].name()));
     end
 
-    // Every NETWORK scan of the script was checked bit by bit against the network model, and the
-    // script left every collar result on the path after its one-scan read of them
+    // Every NETWORK scan of the script was checked bit by bit against the network model, every
+    // collar's COLLAR_STATUS came back through REG_ACCESS and its result in a network scan
     info($sformatf("%0d network scans, %0d TDO bits checked", env.tap.net_scans, env.tap.net_bits));
     check(env.tap.net_scans > 20, $sformatf("only %0d network scans seen", env.tap.net_scans));
-    for (int unsigned c = 0; c < cfg.num_collars; c++)
+    check(pins.scans == env.tap.net_scans && pins.mismatches == 0, $sformatf(
+          "pin follower: %0d network scans, %0d of them differ from the model",
+          pins.scans,
+          pins.mismatches
+          ));
+    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
       check(env.tap.net.result_on(c), $sformatf(
-            "collar %0d result not on the path after the script (%s)", c,
-            env.tap.net.config_text()));
+            "collar %0d result not on the path after the script (%s)", c, env.tap.net.config_text()
+            ));
+      check(status_reads[c] > 0 && result_reads[c] > 0, $sformatf(
+            "collar %0d: %0d COLLAR_STATUS reads through REG_ACCESS and %0d network reads checked",
+            c,
+            status_reads[c],
+            result_reads[c]
+            ));
+    end
 
     // What the script did must show in the registers
     status(value);
-    check(value[ST_DONE] && value[ST_PASS] && !value[ST_BUSY], $sformatf(
-          "STATUS 0x%08h after the OpenOCD run", value));
-    reg_expect(collar_reg(0, 3), 10 * cfg.shape[0].words, '1, VIA_APB, "OP_COUNT of March C-");
-    reg_read(REG_RUN_CYCLES, value);
-    check(value >= 10 * cfg.shape[0].words, $sformatf("RUN_CYCLES %0d", value));
+    check(value[ST_DONE] && value[ST_PASS] == !any_fail && !value[ST_BUSY], $sformatf(
+          "STATUS 0x%08h after the OpenOCD run, model %s", value, any_fail ? "fail" : "pass"));
+    for (int unsigned c = 0; c < cfg.num_collars; c++)
+      reg_expect(REG_COLLAR_STATUS + 16'(4 * c), 32'(expected[c]), '1, VIA_APB, $sformatf(
+                 "COLLAR_STATUS %0d over the APB", c));
+    reg_expect(collar_reg(14, 3), 10 * cfg.shape[14].words, '1, VIA_APB,
+               "OP_COUNT of March C- on collar 14");
   endtask
 endclass
 

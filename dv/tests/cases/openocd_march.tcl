@@ -1,6 +1,7 @@
-# March C- on the minimum build through the access network: REG_ACCESS behind the access SIB for
-# the register accesses, then every collar result in one scan; prints AMB PASS when every check
-# holds
+# Raw March C- on every group through the access network: REG_ACCESS behind the access SIB for the
+# register accesses, then every collar result in one scan. The simulation checks what the script
+# reads against the reference model; the script checks the protocol and prints AMB PASS with the
+# results it read.
 init
 
 proc amb_fail {message} {
@@ -69,13 +70,17 @@ set id [amb_access 0 0x0000 0]
 if {$id != 0x414d4201} {
   amb_fail [format "ID register 0x%08x" $id]
 }
-set collars [expr {[amb_access 0 0x0004 0] & 0x7f}]
+set info [amb_access 0 0x0004 0]
+set collars [expr {$info & 0x7f}]
+set groups [expr {($info >> 12) & 0xf}]
 
-# Group 0: enabled, March C-, repaired mode; then RUN
-amb_access 1 0x0100 0x201
+# Every group enabled with March C- in raw mode; then RUN
+for {set g 0} {$g < $groups} {incr g} {
+  amb_access 1 [expr {0x0100 + 8 * $g}] 0x101
+}
 amb_access 1 0x0008 1
 set status 0
-for {set poll 0} {$poll < 200} {incr poll} {
+for {set poll 0} {$poll < 2000} {incr poll} {
   set status [amb_access 0 0x000c 0]
   if {($status & 2) && !($status & 1)} {
     break
@@ -84,28 +89,11 @@ for {set poll 0} {$poll < 200} {incr poll} {
 if {!($status & 2) || ($status & 1)} {
   amb_fail [format "run not done, STATUS 0x%08x" $status]
 }
-if {!($status & 4)} {
-  amb_fail [format "March C- did not pass, STATUS 0x%08x" $status]
-}
-
-# Group state PASS, ten operations per word on the 64-word collar, nothing in the FIFO
-set group [amb_access 0 0x0140 0]
-if {($group & 7) != 3} {
-  amb_fail [format "GROUP_STATUS 0x%08x" $group]
-}
-set ops [amb_access 0 0x400c 0]
-if {$ops != 640} {
-  amb_fail "OP_COUNT $ops, expected 640"
-}
-set fifo [amb_access 0 0x0800 0]
-if {$fifo != 0x100} {
-  amb_fail [format "FIFO_STATUS 0x%08x" $fifo]
-}
 
 # COLLAR_STATUS bits 3:0 of every collar over REG_ACCESS
-set expected {}
+set statuses {}
 for {set c 0} {$c < $collars} {incr c} {
-  lappend expected [expr {[amb_access 0 [expr {0x300 + 4 * $c}] 0] & 0xf}]
+  lappend statuses [format %x [expr {[amb_access 0 [expr {0x300 + 4 * $c}] 0] & 0xf}]]
 }
 
 # Collar segment: the first scan closes the access SIB and opens the collar SIB (its REG_ACCESS
@@ -140,7 +128,7 @@ for {set b 0} {$b < $banks} {incr b} {
 lappend fields 1 0 1 0
 drscan amb.tap {*}$fields
 
-# Every result in one scan of 3 + banks + 5 x collars bits, against COLLAR_STATUS
+# Every result in one scan of 3 + banks + 5 x collars bits
 set fields [list 1 1]
 set index {}
 for {set b 0} {$b < $banks} {incr b} {
@@ -153,14 +141,11 @@ for {set b 0} {$b < $banks} {incr b} {
 }
 lappend fields 1 0 1 0
 set capture [drscan amb.tap {*}$fields]
+set results {}
 for {set c 0} {$c < $collars} {incr c} {
-  set result [amb_value [lindex $capture [lindex $index $c]]]
-  if {$result != [lindex $expected $c]} {
-    amb_fail [format "collar %d result 0x%x in the network scan, COLLAR_STATUS 0x%x" $c $result \
-      [lindex $expected $c]]
-  }
+  lappend results [format %x [amb_value [lindex $capture [lindex $index $c]]]]
 }
 
-echo [format "AMB PASS IDCODE 0x%08x, March C- passed with %d operations, %d collar results 0x%s" \
-  $idcode $ops $collars [join $expected ""]]
+echo [format "AMB PASS IDCODE 0x%08x, STATUS 0x%08x, %d collars, COLLAR_STATUS %s, network %s" \
+  $idcode $status $collars [join $statuses ""] [join $results ""]]
 shutdown

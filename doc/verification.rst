@@ -148,7 +148,7 @@ Test                                             What it checks
 ``func_traffic`` (builds 0, 3)                   random functional traffic on every collar with runs on some groups
 ``func_reset``                                   core and TAP resets in mid-traffic on the functional ports
 ``run_params``                                   HAMMER_COUNT 0 and 1, PAUSE_CYCLES 0, an inverse write without a read
-``openocd_march`` (build 1)                      OpenOCD over remote_bitbang runs March C- and reads the result, scans through Pause and Exit2
+``openocd_march`` (build 0)                      OpenOCD over remote_bitbang runs raw March C- with faults in seven collars, scans through Pause and Exit2, and reads every COLLAR_STATUS through REG_ACCESS and every collar result in one network scan, each checked against the model's fail and repair allocation of that collar
 ``march_model_check``                            the reference model alone against known answers: orders, data, faults, LFSR shortfall
 ``march_faults`` (builds 0, 3, 5)                March C- raw mode with stuck-at, transition and coupling faults on every collar
 ``march_faults_tap``                             the same read through the TAP
@@ -247,7 +247,7 @@ Unit testbenches, each run by its own script and by ``make test``:
 =======================  ========================================================================================
 Bench                    What it checks
 =======================  ========================================================================================
-``tb_access``            register file, APB and TAP paths, command path, resets of each domain, the TAP lost report under resets of both domains (Capture-DR, 2 and 3 edges apart, together), trst_n swept around the core's start of a POP or write, a core reset while an answer crosses into TCK, the ECC registers (threshold strobes, capture and injection targets and their refusals, pulse timing before a window read, valid bits, interrupt bits 6 and 7, SHAPE1 ECC field), and the access network through its own model of every SIB (segment lengths, every collar result in one scan and a change at the fifth TCK edge, inner SIBs under a closed parent, wrong keys, a start in the scan that closes the access SIB, scans one and two bits short and long, Test-Logic-Reset from Shift-DR, a scan with no shift after ready), against stubs
+``tb_access``            register file, APB and TAP paths, command path, resets of each domain, the TAP lost report under resets of both domains (Capture-DR, 2 and 3 edges apart, together), trst_n swept around the core's start of a POP or write, a core reset while an answer crosses into TCK, the ECC registers (threshold strobes, capture and injection targets and their refusals, pulse timing before a window read, valid bits, interrupt bits 6 and 7, SHAPE1 ECC field), and the access network through the reference model's network and TAP classes (segment lengths, every collar result in one scan and a change at the fifth TCK edge, inner SIBs under a closed parent, wrong keys, a start in the scan that closes the access SIB, scans one and two bits short and long, Test-Logic-Reset from Shift-DR, a scan with no shift after ready), against stubs. Its register and network cases are built as two benches (``CASES``), 32 seeds each
 ``tb_amb_scheduler``     first fit, budget, one start and one retire per cycle, timeout with stalls, abort, key-on
 ``amb_engine_tb``        every address order and mode on every shape, raw and repaired, turnaround, stall and rerun
 ``tb_amb_collar_port``   functional and test mux, SP and 1R1W, latency 1 and 2, byte enables, scramble, compare
@@ -611,8 +611,8 @@ the same build folder, on a machine that other jobs kept loaded. The eleven onli
 with the runner's verdict self-test and four eqy proofs, took 1,767 CPU seconds before the
 pairing and 517 after, 11 passed and 0 failed both times, every kill from the setting alone.
 Later rows of one shape take the earlier row's unchanged files from the cache. m28 had a recipe
-when the table was measured. Since its waiver it has no setting, so the runner runs the whole
-online bench against it before it reports the waiver. m51 sits in the
+when the table was measured. Since its waiver it runs the sp1 harness (``HARNESSES=sp1``), because
+a waived row runs only its setting, in 25 CPU seconds against 168 for the whole bench. m51 sits in the
 collar, which the ECC record bench never builds, so its three record builds were wasted. The same
 split of the collar port bench (m21, m38 and m39, 31, 27 and 93 CPU seconds each) was estimated at
 60 to 80 CPU seconds and not made.
@@ -689,7 +689,8 @@ that no test can see:
   a reset value, and sby first on the 3,311 partitions of the port takes about 30 CPU minutes.
   Run once outside CI with sby first, that recipe proved the mutant (DONE PASS) in 1,616 CPU
   seconds and 1,823 s on a loaded machine, past the runner's limit of 1,800 s. The recipe is not
-  kept, so the runner runs the whole online bench against m28 and reports the waiver.
+  kept, so the runner builds and runs the online bench's sp1 harness against m28 and reports the
+  waiver.
 
 In the two-core ``.ci/run`` (``taskset -c 0,1``, ``JOBS=2``, no other process on those cores),
 ``make mutants`` gave 40 passed and 0 failed in 942 s and 1,815 CPU seconds, after ``make test`` in

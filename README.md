@@ -159,7 +159,8 @@ first error), so that the files a mutated line leaves unchanged come from `make 
 cache. A mutant counts as killed only when a simulation log holds the
 bench's own failure report, never on a build error or a time-out. A survivor with a proof in
 `dv/mutants/eqy/` is proved equivalent to the unmutated tree by eqy. Up to two may be waived in
-`dv/mutants/waivers.txt`, which is empty.
+`dv/mutants/waivers.txt` (m16 and m28 are). A row with a proof or a waiver runs only the setting
+that `dv/mutants/benches.txt` gives it, or its whole test when it has none.
 
 `TESTS`, `TEST_BUILDS`, `UNITS` and `JOBS` select a subset, for example
 `TESTS='^march_faults$' TEST_BUILDS=0 UNITS=none JOBS=2 dv/run_tests.sh`.
@@ -182,7 +183,8 @@ delay.
 The flow repairs hold to a 30 ps margin (`HOLD_SLACK_MARGIN`). Repaired to zero on estimated
 parasitics, the hub's register-file write-data pins (50 ps library hold, late clock pins on a long
 macro clock net) stayed within a picosecond of zero and went negative after extraction. With the
-margin they sign off at +6.9 ps at BC.
+margin they signed off at +6.9 ps at BC on the release sources and +15.7 ps on the scrubbing
+sources. With the access network the same pins fail hold after extraction (see the known issues).
 
 In build 5 the collars wrap the flow's ASAP7 macros. Collar 0 (256x32, two spare rows and columns)
 uses 34-bit fakeram7_256x34 words for its 32 data bits and 2 spare IOs, and a fakeram_32x46 for
@@ -204,7 +206,7 @@ Figures come from the named make target on an 8-core machine.
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
 | Tests (unit benches and top-level lists) | 190 passed, 0 failed in the two-core CI run (13 unit benches and 177 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
-| Whole CI run, two cores | 102 min 4 s (6,124 s, 11,364 CPU seconds), with the other cores of the machine busy for its first 50 minutes (see below). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
+| Whole CI run, two cores | 79 min 46 s (4,786 s, 9,400 CPU seconds) with the access network and the network's mutant pairing, before the cuts described below, which have not been measured on two cores. Before the pairing 102 min 4 s (6,124 s, 11,364 CPU seconds), with the other cores of the machine busy for its first 50 minutes. Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
 | Runs outside CI | With the access network: 22 passed, 1 failed (20 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 among them, the access bench on builds 1 and 4, the repair bench on builds 3 and 4, scheduler configuration 98), 35 min 32 s at `JOBS=2`. The access bench passed build 1 and was stopped by the runner's 1,800 s limit while compiling build 4, which then passed all 32 seeds run alone (see the known issues). Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
@@ -234,7 +236,8 @@ Figures come from the named make target on an 8-core machine.
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and
 analysis time of each scheme.
 
-Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`):
+Time of each stage of the two-core CI run of 102 minutes, before the network's mutant pairing (`TIME`
+lines of `.ci/run`):
 
 | Stage | Make target | Wall | CPU seconds |
 |---|---|---|---|
@@ -258,7 +261,13 @@ compile on one core), six formal tasks and two SVA twins, and eight mutant rows,
 builds the access bench again (m61 in 665 CPU seconds). The online rows m45 to m48 now build
 one harness each. After this run, seven of the network's mutant rows were paired with the network's
 SVA bench, which kills them in about 10 CPU seconds each, and that bench became a unit bench
-of `make test`. No two-core run has been made since.
+of `make test`. A two-core run with that pairing took 79 min 46 s (4,786 s, 9,400 CPU seconds:
+test 6,160, mutants 3,227, formal 722, lint 202, elab 148; 323 passed, 0 failed). Since then the
+access bench builds its register and network cases as two benches (507 CPU seconds against 888
+for build 0), its mutant rows take 16 to 19 seconds each, the SVA twins come from the compiler
+cache of `make test`, m28 runs one harness of the online bench (25 CPU seconds against 168), and
+the network and online cover tasks run on yices. `openocd_march` moved from build 1 to build 0.
+No two-core run has been made on these sources.
 
 Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`), from a run before the
 access network:
@@ -284,6 +293,7 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8), with scrubbing sources | 17,527 cells and 2,688 um2 after synthesis. 21,476 nets, every one routed, 0 router DRC violations. Setup +816.3 ps (WC) and +1,215.6 ps (BC), hold +63.5 ps (WC) and +28.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 2,514 s at 3 cores, with 7.1 GB at most | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22), with scrubbing | 17,764 cells and 2,679 um2 after synthesis. 22,592 nets, every one routed, 0 router DRC violations. Setup +852.1 ps (WC) and +1,260.4 ps (BC), hold +58.5 ps (WC) and +25.7 ps (BC). 781 ports, each with a minimum and a maximum delay. 1,731 s, with 7.4 GB at most | `make pnr PNR_UNITS=collar3` |
 | Hub, with the FIFO's fakeregfile_64x64 macros, on the scrubbing sources before the access network | 48,612 cells and 7,401 um2 after synthesis. 62,365 nets, every one routed, 0 router DRC violations. Setup +304.7 ps (WC) and +651.5 ps (BC), hold +64.0 ps (WC) and +15.7 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 8,661 s at 3 cores, with 17.2 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
+| Hub with the access network | 49,630 cells and 7,561 um2 after synthesis. 63,122 nets, every one routed, 0 router DRC violations. Setup +263.1 ps (WC) and +590.8 ps (BC). Hold fails: -10.1 ps (WC, 17 endpoints) and -137.8 ps (BC, 156 endpoints), the worst at the write-data inputs of a FIFO register-file macro whose clock pin arrives 195 ps after the launching flop's. 1,921 ports, each with a minimum and a maximum delay. 8,795 s at 3 cores, with 18.1 GB at most. The third attempt on these sources; the first two were stopped from outside the flow | `make pnr PNR_UNITS=hub` |
 | Layout netlist, `amb_pnr_top`, with the access network | 136,316 cells, 21,052 um2 after synthesis (134,714 and 20,838 before the network) | `make gates` |
 | Reset from X, Icarus, with the access network | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 9 macros (the four collars' and the FIFO's four) known at 410 edges each | `make gates` |
 | `march_faults` on the netlist, Verilator, with the access network | passed, 65 checks, 6,328 cycles (14 min 7 s for the whole of `make gates` at `JOBS=2`) | `make gates` |
@@ -294,17 +304,18 @@ passing on the netlist, and every control output known after reset from X):
 weakness of the design, with its reason. No test fails. In short:
 
 - `make pnr` passes on collars 0 to 3 from the present sources (the access network does not
-  change the collars). The hub passed on the scrubbing sources, and both attempts to lay it out
-  with the access network were stopped from outside the flow before detailed routing ended.
+  change the collars). The hub's layout with the access network routes cleanly and meets setup,
+  and fails hold by 137.8 ps at BC and 10.1 ps at WC at the write-data inputs of the failure
+  FIFO's register-file macros, whose clock pins arrive late. The hub passed on the scrubbing
+  sources.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The scrub data proofs are bounded at depth 10 with each lane's data all zeros or all ones, and
   the whole-word scrub cover bins are excluded on the default build. m16 is waived, because eqy
   cannot prove it without grouping nets.
 - The whole 64-collar build has not been synthesized.
-- The two-core CI run takes 102 minutes with the access network, against an aim of 60. The
-  network's cases of the access bench and its mutant rows, which rebuild that bench, take most of
-  the increase.
+- The last two-core CI run took 79 min 46 s with the access network, against an aim of 60. The
+  cuts made since have not been measured on two cores.
 - On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests
   see part of a pass. Build 1 runs no top-level repair or online test. No functional, online or
   repair test runs on a whole-word collar of the layout build.

@@ -83,6 +83,82 @@ class amb_access_test extends amb_test_base;
     end
   endfunction
 
+  // FAULTS
+  function amb_fault_array array_of(input int unsigned c);
+    amb_fault_array array = sram_get(c, 1'b0);
+    if (array == null) error($sformatf("no SRAM model registered for collar %0d", c));
+    return array;
+  endfunction
+
+  function void inject(input int unsigned c, input amb_fault fault);
+    array_of(c).inject(fault);
+    info($sformatf("collar %0d: %s", c, fault.describe()));
+  endfunction
+
+  // A stuck cell at a random bit of the given word or of a random word. The word, the bit and
+  // the stuck value are drawn in that order.
+  function void stuck_cell(input int unsigned c, input int unsigned word = 0,
+                           input bit random_word = 1'b1);
+    amb_fault_stuck fault;
+    int unsigned where = random_word ? $urandom_range(array_of(c).words - 1) : word;
+    int unsigned data_bit = $urandom_range(int'(cfg.shape[c].data_bits) - 1);
+    bit value = $urandom_range(1, 0) != 0;
+    fault = new(where, data_bit, value);
+    inject(c, fault);
+  endfunction
+
+  function void bad_io(input int unsigned c, input int unsigned io);
+    amb_fault_io_stuck fault;
+    fault = new(io, $urandom_range(1, 0) != 0);
+    inject(c, fault);
+  endfunction
+
+  function void bad_row(input int unsigned c, input int unsigned row);
+    amb_fault_row_stuck fault;
+    amb_fault_array array = array_of(c);
+    fault = new(row, array.mux, array.io_w);
+    inject(c, fault);
+  endfunction
+
+  // PREDICTIONS
+  // The model's March C- in the given mode on collar c's arrays as they stand
+  function amb_march_interp march_model(input int unsigned c, input amb_mode_e mode);
+    amb_fault_array spare = sram_get(c, 1'b1);
+    amb_march_interp model;
+    model = new(cfg.shape[c], c, array_of(c).clone(), spare != null ? spare.clone() : null);
+    model.run(amb_march_prog::march_cm(), mode);
+    return model;
+  endfunction
+
+  function bit predict_fail(input int unsigned c, input amb_mode_e mode);
+    amb_march_interp model = march_model(c, mode);
+    return model.records.size() != 0;
+  endfunction
+
+  // Collar c's result after raw March C- on its arrays as they stand: done, the model's fail, and
+  // for a collar with spares the exhaustive allocator's verdict on the run's fault map
+  function bit [NET_RESULT_W-1:0] predict_raw(input int unsigned c, output string text);
+    amb_march_interp model = march_model(c, MODE_RAW);
+    amb_repair_map map;
+    amb_repair_t repair;
+    bit repairable;
+    bit [NET_RESULT_W-1:0] value;
+    map = new(cfg.shape[c]);
+    foreach (model.records[k]) map.add_fail(model.records[k].addr, model.records[k].fail_bits);
+    value = {2'b00, model.records.size() != 0, 1'b1};
+    text  = $sformatf("%0d failing reads", model.records.size());
+    if (cfg.shape[c].bira == BIRA_NONE) return value;
+    repairable = amb_repair_alloc::allocate(map, repair);
+    value[3]   = !repairable;
+    value[2]   = repairable && amb_fuse_image::used_entries(repair) != 0;
+    if (repairable)
+      text = $sformatf(
+          "%s, repairable with %0d spares", text, amb_fuse_image::used_entries(repair)
+      );
+    else text = {text, ", not repairable"};
+    return value;
+  endfunction
+
 endclass
 
 // IDCODE AND BYPASS
@@ -1974,76 +2050,6 @@ class amb_test_openocd_march extends amb_access_test;
     manual_power = 1'b1;
   endfunction
 
-  // FAULT PLAN
-  function amb_fault_array array_of(input int unsigned c);
-    amb_fault_array array = sram_get(c, 1'b0);
-    if (array == null) error($sformatf("no SRAM model registered for collar %0d", c));
-    return array;
-  endfunction
-
-  function void inject(input int unsigned c, input amb_fault fault);
-    array_of(c).inject(fault);
-    info($sformatf("collar %0d: %s", c, fault.describe()));
-  endfunction
-
-  function void stuck_cell(input int unsigned c, input int unsigned word = 0,
-                           input bit random_word = 1'b1);
-    amb_fault_stuck fault;
-    amb_fault_array array = array_of(c);
-    fault = new(
-        random_word ? $urandom_range(
-            array.words - 1
-        ) : word,
-        $urandom_range(
-            int'(cfg.shape[c].data_bits) - 1
-        ),
-        $urandom_range(
-            1, 0
-        ) != 0
-    );
-    inject(c, fault);
-  endfunction
-
-  function void bad_io(input int unsigned c, input int unsigned io);
-    amb_fault_io_stuck fault;
-    fault = new(io, $urandom_range(1, 0) != 0);
-    inject(c, fault);
-  endfunction
-
-  function void bad_row(input int unsigned c, input int unsigned row);
-    amb_fault_row_stuck fault;
-    amb_fault_array array = array_of(c);
-    fault = new(row, array.mux, array.io_w);
-    inject(c, fault);
-  endfunction
-
-  // Collar c's result after raw March C- on its arrays as they stand: done, the model's fail, and
-  // for a collar with spares the exhaustive allocator's verdict on the run's fault map
-  function bit [NET_RESULT_W-1:0] predict(input int unsigned c, output string text);
-    amb_fault_array spare = sram_get(c, 1'b1);
-    amb_march_interp model;
-    amb_repair_map map;
-    amb_repair_t repair;
-    bit repairable;
-    bit [NET_RESULT_W-1:0] value;
-    model = new(cfg.shape[c], c, array_of(c).clone(), spare != null ? spare.clone() : null);
-    model.run(amb_march_prog::march_cm(), MODE_RAW);
-    map = new(cfg.shape[c]);
-    foreach (model.records[k]) map.add_fail(model.records[k].addr, model.records[k].fail_bits);
-    value = {2'b00, model.records.size() != 0, 1'b1};
-    text  = $sformatf("%0d failing reads", model.records.size());
-    if (cfg.shape[c].bira == BIRA_NONE) return value;
-    repairable = amb_repair_alloc::allocate(map, repair);
-    value[3]   = !repairable;
-    value[2]   = repairable && amb_fuse_image::used_entries(repair) != 0;
-    if (repairable)
-      text = $sformatf(
-          "%s, repairable with %0d spares", text, amb_fuse_image::used_entries(repair)
-      );
-    else text = {text, ", not repairable"};
-    return value;
-  endfunction
-
   // PIN FOLLOWER
   task automatic follow_rising();
     forever begin
@@ -2159,7 +2165,7 @@ class amb_test_openocd_march extends amb_access_test;
     result_reads = new[int'(cfg.num_collars)];
     foreach (expected[c]) begin
       string text;
-      expected[c] = predict(c, text);
+      expected[c] = predict_raw(c, text);
       any_fail |= expected[c][1];
       info($sformatf("collar %0d: model result 0x%0h (%s)", c, expected[c], text));
     end

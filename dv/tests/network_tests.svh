@@ -278,74 +278,33 @@ class amb_network_test extends amb_test_reset_domains;
       check(net.result_on(c), $sformatf("%s: collar %0d result not on the path", what, c));
   endtask
 
-  // FAULTS AND RUNS
-  function amb_fault_array main_array(input int unsigned c);
-    amb_fault_array array = sram_get(c, 1'b0);
-    if (array == null) error($sformatf("no SRAM model registered for collar %0d", c));
-    return array;
-  endfunction
-
-  function void stuck_cell(input int unsigned c);
-    amb_fault_array array = main_array(c);
-    amb_fault_stuck fault;
-    bit value = $urandom_range(1, 0) != 0;
-    fault = new($urandom_range(array.words - 1), $urandom_range(int'(cfg.shape[c].data_bits) - 1),
-                value);
-    array.inject(fault);
-    info($sformatf("collar %0d: %s", c, fault.describe()));
-  endfunction
-
-  function void stuck_word(input int unsigned c, input int unsigned word);
-    amb_fault_array array = main_array(c);
-    amb_fault_stuck fault;
-    bit value = $urandom_range(1, 0) != 0;
-    fault = new(word, $urandom_range(int'(cfg.shape[c].data_bits) - 1), value);
-    array.inject(fault);
-  endfunction
-
-  function void bad_io(input int unsigned c, input int unsigned io);
-    amb_fault_array array = main_array(c);
-    amb_fault_io_stuck fault;
-    bit value = $urandom_range(1, 0) != 0;
-    fault = new(io, value);
-    array.inject(fault);
-    info($sformatf("collar %0d: %s", c, fault.describe()));
-  endfunction
-
-  function void bad_row(input int unsigned c, input int unsigned row);
-    amb_fault_array array = main_array(c);
-    amb_fault_row_stuck fault;
-    fault = new(row, array.mux, array.io_w);
-    array.inject(fault);
-    info($sformatf("collar %0d: %s", c, fault.describe()));
-  endfunction
-
-  // Whether March C- in the given mode fails on collar c's arrays as they stand
-  function bit predict_fail(input int unsigned c, input amb_mode_e mode);
-    amb_fault_array spare = sram_get(c, 1'b1);
-    amb_march_interp model;
-    model = new(cfg.shape[c], c, main_array(c).clone(), spare != null ? spare.clone() : null);
-    model.run(amb_march_prog::march_cm(), mode);
-    return model.records.size() != 0;
-  endfunction
-
+  // RUNS
   // March C- on the groups of the mask; collars of other groups show done 0 and fail 0 after
-  // it, and bits 3:2 change only on collars of a raw run, by repair (the caller's list)
+  // it. Bits 3:2 change only on the collars of a raw run, to the model's allocation over the
+  // fault map of its run. The caller's plan gives the bits that a collar's faults were chosen
+  // for, and the model must agree with it.
   task automatic run_groups(input logic [MAX_GROUPS-1:0] groups, input amb_mode_e mode,
-                            input logic [1:0] repair_bits[int unsigned], input string what);
-    bit fail[];
+                            input logic [1:0] planned[int unsigned], input string what);
+    logic [NET_RESULT_W-1:0] predicted[];
     bit pass;
-    fail = new[int'(cfg.num_collars)];
-    for (int unsigned c = 0; c < cfg.num_collars; c++)
-      fail[c] = groups[cfg.shape[c].group] && predict_fail(c, mode);
+    predicted = new[int'(cfg.num_collars)];
+    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
+      string text;
+      predicted[c] = result_now[c];
+      predicted[c][1:0] = 2'b00;
+      if (!groups[cfg.shape[c].group]) continue;
+      if (mode == MODE_RAW) begin
+        predicted[c] = predict_raw(c, text);
+        info($sformatf("%s: collar %0d model result 0x%0h (%s)", what, c, predicted[c], text));
+      end else predicted[c][1:0] = {predict_fail(c, mode), 1'b1};
+    end
+    foreach (planned[c])
+      check(mode == MODE_RAW && groups[cfg.shape[c].group] && predicted[c][3:2] == planned[c],
+            $sformatf("%s: collar %0d planned for repair bits %02b, model result 0x%0h", what, c,
+                      planned[c], predicted[c]));
     set_groups(groups, PROG_MARCH_CM, mode);
     run_and_wait(4000000, pass);
-    for (int unsigned c = 0; c < cfg.num_collars; c++) begin
-      logic [NET_RESULT_W-1:0] value = result_now[c];
-      value[1:0] = groups[cfg.shape[c].group] ? {fail[c], 1'b1} : 2'b00;
-      if (repair_bits.exists(c)) value[3:2] = repair_bits[c];
-      set_result(c, value);
-    end
+    for (int unsigned c = 0; c < cfg.num_collars; c++) set_result(c, predicted[c]);
     info($sformatf("%s: run over, %s", what, results_text()));
   endtask
 
@@ -515,13 +474,14 @@ endclass
 // COLLAR RESULTS AFTER A KEY-ON TEST AND RUNS
 // Faults in several collars across the banks, a key-on test, then a raw run of a few groups
 // whose faults need a spare, leave none usable, or leave the collar clean. After each, every
-// collar result is read in one scan and compared with the model and COLLAR_STATUS.
+// collar result is read in one scan and compared with the model and COLLAR_STATUS. The repair
+// bits of the raw run are the model's allocation over the fault map of its run.
 class amb_test_net_results extends amb_network_test;
   virtual task body();
     amb_net_bits_t dout;
     int unsigned keyon_faults[$];
     logic [MAX_GROUPS-1:0] raw_groups;
-    logic [1:0] repair_bits[int unsigned];
+    logic [1:0] planned[int unsigned];
     bit fail[];
     bit pass;
 
@@ -553,33 +513,35 @@ class amb_test_net_results extends amb_network_test;
     check_collar_status("after the key-on test");
 
     // RAW RUN
-    // A spare needed, no spare left, and clean collars, per the allocation rules
+    // Faults chosen to need a spare (01), to leave none usable (10) or none at all (00). The
+    // expected bits are the model's allocation, and the plan is checked against it.
     case (build)
       0: begin
         raw_groups = 8'hE0;  // collars 10 to 15
         bad_io(10, 3);  // two spare IOs, no spare row: one column entry
-        repair_bits[10] = 2'b01;
-        for (int unsigned w = 0; w < 9; w++) stuck_word(13, w * 11);  // 9 words, 8 CAM entries
-        repair_bits[13] = 2'b10;
-        stuck_word(15, 17);
-        repair_bits[15] = 2'b01;
-        repair_bits[11] = 2'b00;
-        repair_bits[12] = 2'b00;
-        repair_bits[14] = 2'b00;
+        planned[10] = 2'b01;
+        // 9 words, 8 CAM entries
+        for (int unsigned w = 0; w < 9; w++) stuck_cell(13, w * 11, 1'b0);
+        planned[13] = 2'b10;
+        stuck_cell(15, 17, 1'b0);
+        planned[15] = 2'b01;
+        planned[11] = 2'b00;
+        planned[12] = 2'b00;
+        planned[14] = 2'b00;
       end
       default: begin
         raw_groups = 8'h20;  // collars 5, 13, ..., 61, each with spares and ESP
         bad_row(5, 9);  // one spare row
-        repair_bits[5] = 2'b01;
+        planned[5] = 2'b01;
         bad_io(13, 2);  // one spare IO
-        repair_bits[13] = 2'b01;
+        planned[13] = 2'b01;
         bad_io(21, 1);  // one spare IO, no spare row
         bad_io(21, 6);
-        repair_bits[21] = 2'b10;
-        for (int unsigned c = 29; c < 64; c += 8) repair_bits[c] = 2'b00;
+        planned[21] = 2'b10;
+        for (int unsigned c = 29; c < 64; c += 8) planned[c] = 2'b00;
       end
     endcase
-    run_groups(raw_groups, MODE_RAW, repair_bits, "raw run");
+    run_groups(raw_groups, MODE_RAW, planned, "raw run");
     wait_clk(50);
     net_scan(net.current(), idle_payload(), "every result after the raw run", dout);
     check_collar_status("after the raw run");
@@ -978,7 +940,7 @@ class amb_test_net_core_reset extends amb_network_test;
 
     stuck_cell(fault_collar);
     run_groups(groups, MODE_REPAIRED, none, what);
-    main_array(fault_collar).clear_faults();
+    array_of(fault_collar).clear_faults();
     wait_clk(50);
     open_all = net.all_results(1'b1, 1'b1);
     open_to(open_all, what);

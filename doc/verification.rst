@@ -231,7 +231,7 @@ Test                                             What it checks
 ``tap_shift_reset`` (build 1)                    trst_n 0 to 49 bits into the shift of a capture: shifted bits are the captured word, word lost unreported, tdo_en low
 ``tap_reset_both_taken`` (build 1)               trst_n and rst_n together in every order after the core took a TAP POP or write: nothing reported or performed after
 ``net_random_config`` (builds 0, 1, 4)           random SIB configurations over many scans, bank and collar SIBs opened and closed under open and closed parents, inner configurations back when a parent reopens, every TDO bit against the model
-``net_results`` (builds 0, 4)                    a key-on test and RUNs with faults in several collars, then every collar result read in one scan, against the model and COLLAR_STATUS over the APB
+``net_results`` (builds 0, 4)                    a key-on test and RUNs with faults in several collars, then every collar result read in one scan, against the model (the raw run's repair bits from its exhaustive allocator on the fault map of the run, checked against the fault plan) and COLLAR_STATUS over the APB
 ``net_close_on_start``                           a read and a write started in the scan that closes the access SIB, performed once, polled after reopening (ready 1, lost 0), the reopening and opening scans start nothing (DR-30)
 ``net_wrong_length``                             scans one and two bits short and long with the access SIB open and start set with the key, and Test-Logic-Reset from mid Shift-DR: nothing performed (APB side watched), rejected or cleared as stated (DR-29)
 ``net_tap_reset`` (builds 0, 4)                  trst_n and Test-Logic-Reset in Shift-DR with segments open, then the 3-bit first scan, with accesses outstanding

@@ -4,6 +4,8 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 out=${BUILD_DIR:-$root/build}/unit_bira_mc
 case "$out" in
   /*) ;;
@@ -40,11 +42,11 @@ if [ -z "${BIRA_SOURCES:-}" ]; then
 else
   read -r -a bira_files <<<"$BIRA_SOURCES"
 fi
-if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_bira_mc -Mdir "$out/obj" -o tb_bira_mc \
-  -F "$root/rtl/pkg/pkg.f" -F "$root/rtl/common/common.f" "$root/rtl/collar/amb_addr_scramble.sv" \
-  "${bira_files[@]}" "$here/tb_bira_mc_lane.sv" "$here/tb_bira_mc.sv" >"$out/build.log" 2>&1; then
-  echo "FAIL bira_mc build: $(grep -m1 -E '%Error|error:' "$out/build.log")"
+# The bench is not held to the RTL lint rules, so its warnings stay in the build log.
+if ! JOBS=$jobs amb_unit_build "$out" tb_bira_mc -Os \
+  -Wno-fatal -Wno-lint -Wno-style -F rtl/pkg/pkg.f -F rtl/common/common.f \
+  rtl/collar/amb_addr_scramble.sv "${bira_files[@]}" "$here/tb_bira_mc_lane.sv" "$here/tb_bira_mc.sv"; then
+  echo "FAIL bira_mc build: $amb_unit_error"
   wait "$python_job"
   exit 1
 fi
@@ -70,7 +72,7 @@ fi
 
 # SIMULATION
 # Assertion failures do not stop the run; the check assigns each to its map.
-if ! "$out/obj/tb_bira_mc" +dir="$out" +verilator+error+limit+1000000 >"$out/run.log" 2>&1 ||
+if ! "$out/obj/tb" +dir="$out" +verilator+error+limit+1000000 >"$out/run.log" 2>&1 ||
   ! grep -q "all lanes finished" "$out/run.log"; then
   echo "FAIL bira_mc simulation: $(grep -m1 -E 'ERROR|%Error|%Fatal' "$out/run.log")"
   status=1

@@ -3,17 +3,15 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 out=${BUILD_DIR:-$root/build}/unit_model
-jobs=${JOBS:-2}
-mkdir -p "$out"
 
 # The self-test runs in seconds, so its C++ compiles unoptimised.
-if ! verilator --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
-  --top-module amb_model_selftest -F "$root/rtl/pkg/pkg.f" +incdir+"$root/dv/model" \
-  -F "$root/dv/model/model.f" "$root/dv/mem/amb_sram_model.sv" "$root/dv/mem/amb_fuse_model.sv" \
-  "$root/dv/model/amb_model_selftest.sv" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-  --build-jobs "$jobs" -Mdir "$out/obj" -o tb >"$out/build.log" 2>&1; then
-  echo "FAIL amb_model_selftest build: $(grep -m1 -E '%Error|error:' "$out/build.log")"
+if ! amb_unit_build "$out" amb_model_selftest -O0 -Wno-fatal --timescale 1ps/1ps \
+  -F rtl/pkg/pkg.f +incdir+dv/model -F dv/model/model.f dv/mem/amb_sram_model.sv \
+  dv/mem/amb_fuse_model.sv dv/model/amb_model_selftest.sv; then
+  echo "FAIL amb_model_selftest build: $amb_unit_error"
   exit 1
 fi
 sim_rc=0

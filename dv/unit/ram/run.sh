@@ -3,6 +3,8 @@
 set -u -o pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
+# shellcheck source=dv/lib.sh
+. "$root/dv/lib.sh"
 out=${BUILD_DIR:-$root/build}/unit_ram
 status=0
 models=("$here/amb_regfile_model.sv" "$here"/fakeregfile_*.sv)
@@ -11,11 +13,11 @@ models=("$here/amb_regfile_model.sv" "$here"/fakeregfile_*.sv)
 for config in "64 195 1" "32 150 2" "128 40 3" "256 70 4" "512 100 5"; do
   read -r depth width seed <<<"$config"
   dir="$out/d${depth}_w${width}"
-  mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -Wall -Wno-DECLFILENAME +define+AMB_RAM_MACROS \
-    --top-module tb_amb_ram_1r1w -GDEPTH="$depth" -GWIDTH="$width" -GSEED="$seed" \
-    "$root/rtl/common/amb_ram_1r1w.sv" "${models[@]}" "$here/tb_amb_ram_1r1w.sv" \
-    --build-jobs 2 -Mdir "$dir/obj" -o tb >"$dir/build.log" 2>&1; then
+  # The bench builds under -Wall without -Wno-fatal, so a lint warning in the wrapper or the
+  # macro models fails it.
+  if ! amb_unit_build "$dir" tb_amb_ram_1r1w -Os -Wall -Wno-DECLFILENAME +define+AMB_RAM_MACROS \
+    -GDEPTH="$depth" -GWIDTH="$width" -GSEED="$seed" \
+    "$root/rtl/common/amb_ram_1r1w.sv" "${models[@]}" "$here/tb_amb_ram_1r1w.sv"; then
     echo "FAIL ram unit ${depth}x${width}: $(grep -m1 -E '%Error|%Warning|error:' "$dir/build.log")"
     status=1
     continue

@@ -101,7 +101,10 @@ amb_cpu() {
 # what a mutant leaves unchanged from the compiler cache of make test, so every flag that reaches
 # the C++ is the same in both. AMB_FAIL_FAST stops a bench at its first error and a passing run
 # never reaches it. OPT_SLOW keeps gcc's default, so that the slow precompiled header is a cache
-# entry apart from the fast one.
+# entry apart from the fast one. The files of one bench's configurations also share the cache.
+# A bench of one configuration that no mutant row runs gains nothing from a file per module and
+# class, so it passes --output-groups 1, which Verilator takes over the first, and its per-cycle
+# and start-up code then compile as one file each.
 amb_unit_build() {
   local dir=$1 top=$2 opt=$3
   shift 3

@@ -42,8 +42,10 @@ if [ -z "${BIRA_SOURCES:-}" ]; then
 else
   read -r -a bira_files <<<"$BIRA_SOURCES"
 fi
-# The bench is not held to the RTL lint rules, so its warnings stay in the build log.
-if ! JOBS=$jobs amb_unit_build "$out" tb_bira_mc -Os \
+# The bench is not held to the RTL lint rules, so its warnings stay in the build log. No mutant
+# row runs it, so its C++ is one file of each kind. At -O1 it compiled in 44 CPU seconds against
+# 47 at -Os, and the simulation took 29 at both.
+if ! JOBS=$jobs amb_unit_build "$out" tb_bira_mc -O1 --output-groups 1 \
   -Wno-fatal -Wno-lint -Wno-style -F rtl/pkg/pkg.f -F rtl/common/common.f \
   rtl/collar/amb_addr_scramble.sv "${bira_files[@]}" "$here/tb_bira_mc_lane.sv" "$here/tb_bira_mc.sv"; then
   echo "FAIL bira_mc build: $amb_unit_error"

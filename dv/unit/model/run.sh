@@ -7,8 +7,9 @@ root=$(cd "$here/../../.." && pwd)
 . "$root/dv/lib.sh"
 out=${BUILD_DIR:-$root/build}/unit_model
 
-# The self-test runs in seconds, so its C++ compiles unoptimised.
-if ! amb_unit_build "$out" amb_model_selftest -O0 -Wno-fatal --timescale 1ps/1ps \
+# No mutant row runs the self-test, so its C++ is one file of each kind. At -O1 its build and run
+# took 37 CPU seconds against 41 at -O0, where the run alone took 11 instead of 1.
+if ! amb_unit_build "$out" amb_model_selftest -O1 --output-groups 1 -Wno-fatal --timescale 1ps/1ps \
   -F rtl/pkg/pkg.f +incdir+dv/model -F dv/model/model.f dv/mem/amb_sram_model.sv \
   dv/mem/amb_fuse_model.sv dv/model/amb_model_selftest.sv; then
   echo "FAIL amb_model_selftest build: $amb_unit_error"

@@ -575,10 +575,15 @@ test`` now stops at its first error. The slow code keeps gcc's default ``-O0`` w
 ``OPT_SLOW`` flag, so that its precompiled header is a cache entry apart from the fast one: gcc
 writes a different header on every compile, and files built against the other one would miss. A
 line that adds or removes a variable still changes the header, and the whole bench then compiles
-again. The ten unit bench scripts build through one function, ``amb_unit_build`` in
-``dv/lib.sh``, which holds this Verilator call, so no script can drift from it. Each script adds
-only its own warnings, X handling, parameters and sources. Before the move, the generated
-``.cpp`` and ``.h`` files of all 29 configurations of the ten benches were compared with those of
+again. Every unit bench script builds through one function, ``amb_unit_build`` in ``dv/lib.sh``,
+which holds this Verilator call, so no script can drift from it. Each script adds only its own
+warnings, X handling, parameters and sources. The RAM wrapper bench keeps ``-Wall`` without
+``-Wno-fatal``, so a lint warning in the wrapper or the macro models fails it. The model
+self-test and the Monte Carlo repair bench have one configuration each and no mutant row, so
+they pass ``--output-groups 1`` and compile their per-cycle and start-up code as one file each,
+at ``-O1``. A file per module and class had raised the self-test to 69 CPU seconds in ``make
+test``, against 29 before and 27 now. When the first ten scripts moved onto the function, the generated
+``.cpp`` and ``.h`` files of all 29 configurations of those benches were compared with those of
 the old scripts and were identical, except the bira bench's, which now defines ``AMB_FAIL_FAST``
 like the others (its harness already tested the define), and the fifo bench built with the old
 scripts and then the new ones into one cache took 39 of 39 files from it.

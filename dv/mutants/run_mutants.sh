@@ -137,6 +137,15 @@ run_one() {
   amb_cpu "$copy/cpu.times"
   echo "m$id $test $took $rc $((amb_cpu_seconds - cpu0))" >>"$out/times.txt"
   mutant_classify "$copy/build" "$rc"
+  # Verilator lists the sources it read in each build's __ver.d. A test whose builds never read
+  # the mutated file ran nothing of the mutant, whatever its result.
+  if [ "$mutant_verdict" = KILLED ] || [ "$mutant_verdict" = RAN ]; then
+    if ! mutant_read "$copy" "$file"; then
+      keep_copy "$copy" "$keep"
+      echo "NOTEST m$id $unit ($test${settings:+ with ${settings[*]}} builds no $file; kept in $keep)"
+      return 1
+    fi
+  fi
   case "$mutant_verdict" in
     NOBUILD)
       keep_copy "$copy" "$keep"
@@ -164,8 +173,13 @@ run_one() {
   local proof="$root/dv/mutants/eqy/m$id.eqy"
   if [ -f "$proof" ]; then
     sed -e "s|@GOLD@|$root|g" -e "s|@GATE@|$copy|g" "$proof" >"$copy/m$id.eqy"
-    if (cd "$copy" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -f "m$id.eqy") >"$copy/eqy.log" 2>&1 &&
-      grep -q "DONE (PASS" "$copy/eqy.log"; then
+    local proof_start=$SECONDS proof_rc=0
+    amb_cpu "$copy/cpu.times"
+    cpu0=$amb_cpu_seconds
+    (cd "$copy" && timeout "${MUTANT_TIMEOUT:-1800}" eqy -f "m$id.eqy") >"$copy/eqy.log" 2>&1 || proof_rc=$?
+    amb_cpu "$copy/cpu.times"
+    echo "m$id eqy $((SECONDS - proof_start)) $proof_rc $((amb_cpu_seconds - cpu0))" >>"$out/times.txt"
+    if [ "$proof_rc" -eq 0 ] && grep -q "DONE (PASS" "$copy/eqy.log"; then
       keep_copy "$copy" "$keep"
       echo "EQUIVALENT m$id $unit $file:$at ($old -> $new): proved by eqy, dv/mutants/eqy/m$id.eqy"
       return 0
@@ -181,6 +195,18 @@ run_one() {
   fi
   keep_copy "$copy" "$keep"
   echo "SURVIVED m$id $unit $file:$at ($old -> $new) under $test (kept in $keep)"
+  return 1
+}
+# Whether a Verilator build under COPY/build read FILE of the copy, whose path the .f lists may
+# give relative to their own folder
+mutant_read() {
+  local copy=$1 file=$2 want dep
+  want=$(realpath -m "$copy/$file")
+  while read -r dep; do
+    [[ "$dep" == /* ]] || dep="$copy/$dep"
+    [ "$(realpath -m "$dep")" = "$want" ] && return 0
+  done < <(find "$copy/build" -name '*__ver.d' -exec cat {} + 2>/dev/null | tr ' ' '\n' |
+    grep -F "$(basename "$file")")
   return 1
 }
 keep_copy() {
@@ -203,7 +229,7 @@ run_group() {
   done <<<"$1"
   rm -rf "$copy"
 }
-export -f run_one run_group keep_copy amb_cpu mutant_classify
+export -f run_one run_group keep_copy mutant_read amb_cpu mutant_classify
 export root out waivers benches_list MUTANT_TIMEOUT BUILD_DIR MUTANT_KILL_RE MUTANT_BUILD_ERROR_RE
 
 if [ ! -f "$table" ]; then

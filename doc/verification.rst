@@ -590,11 +590,13 @@ scripts and then the new ones into one cache took 39 of 39 files from it.
 
 ``dv/mutants/benches.txt`` gives a row settings of its bench script that pick the bench, build,
 seed or harness that kills it. The runner runs those settings first and the whole test when they
-do not kill. A row with an equivalence proof runs only its settings, because the proof decides it
-(m42 runs one seed of build 0, where its proof is, and m40, m44 and m49 run the online controller
-bench, which builds in seconds, instead of the port harnesses). The online bench script
-passes ``HARNESSES`` (``sp1``, ``sp2``, ``dual1``, ``dual2``, ``ecc_sp``, ``ecc_dual``, ``ecc_whole``,
-``ecc_whole2``) to ``tb_amb_online`` as a string parameter. The bench looks each name up in its own
+do not kill. A row with an equivalence proof or a waiver runs only its settings, because the proof
+or the waiver decides it, but those settings must still build the mutated line. The runner reads
+the sources of each build from Verilator's ``__ver.d`` files and reports NOTEST when no build read
+the mutated file. m42 runs one seed of the register cases of build 0, where its proof is, m40 and
+m49 run the online bench's ``sp1`` harness, and m44, whose line only the ECC shapes build, its
+``ecc_whole`` harness. The online bench script passes ``HARNESSES`` (``sp1``, ``sp2``, ``dual1``,
+``dual2``, ``ecc_sp``, ``ecc_dual``, ``ecc_whole``, ``ecc_whole2``) to ``tb_amb_online`` as a string parameter. The bench looks each name up in its own
 harness table and builds only those port shapes, and a name that the table lacks stops the build
 with ``$fatal``. The ECC report bench script takes ``BENCHES``. Every online row and m51 were
 paired by applying each row to a copy the way the runner does and trying the shapes cheapest
@@ -621,6 +623,40 @@ a waived row runs only its setting, in 25 CPU seconds against 168 for the whole 
 collar, which the ECC record bench never builds, so its three record builds were wasted. The same
 split of the collar port bench (m21, m38 and m39, 31, 27 and 93 CPU seconds each) was estimated at
 60 to 80 CPU seconds and not made.
+
+Until then m40, m44 and m49 ran the online controller bench, which builds none of their files, so
+their runs had exercised nothing of the mutants. They now build the harnesses named above, which
+costs CPU time. m44 builds ``ecc_whole`` first, and m45 then takes that shape from the cache.
+Instead of the port bench, the collar bench now runs m21 and m39. It kills m21 at the engine's
+read-resolve assertion and m39 at an assertion of the port without ECC, and its build is smaller
+than the ten port shapes. m38 changes the ECC datapath, which only the port bench builds, and
+stays on it. m42 no longer builds the network cases. Each row was run through the runner, and every
+kill came from its setting alone:
+
+========  =====================================================  ============  ============
+Row       Setting                                                CPU s before  CPU s after
+========  =====================================================  ============  ============
+m21       ``BENCHES=tb_amb_collar``                              32            15
+m39       ``BENCHES=tb_amb_collar``                              106           13
+m42       ``BUILDS=0 SEEDS=1 CASES=register`` (eqy)              34            12
+m40       ``BENCHES=tb_amb_online HARNESSES=sp1`` (eqy)          0             9
+m44       ``BENCHES=tb_amb_online HARNESSES=ecc_whole`` (eqy)    0             54
+m45       ``BENCHES=tb_amb_online HARNESSES=ecc_whole``          53            23
+m49       ``BENCHES=tb_amb_online HARNESSES=sp1`` (eqy)          0             8
+========  =====================================================  ============  ============
+
+These are the bench runs alone, 225 CPU seconds before and 134 after. The runner also writes each
+proof's wall and CPU seconds to ``times.txt``, on a line that gives ``eqy`` in place of the test.
+We ran the runner of ``make mutants`` (``dv/mutants/run_mutants.sh``) twice after one run of the
+unit benches, each from a copy of that compiler cache, with ``JOBS=2`` on cores that other jobs kept loaded. Both gave 58 passed and
+0 failed. Before the change the stage took 2,557 CPU seconds (1,398 in bench runs and 1,128 in the
+six proofs, by eqy's own count) and 2,865 s, and after it 2,270 CPU seconds (1,243 and 996) and
+1,591 s. The second run had a less loaded machine for most of its time: the rows that did not
+change took 1,173 and 1,109 CPU seconds and the unchanged proofs 132 fewer, so about 90 of the 287
+CPU seconds come from the change. The proofs are nearly half of the stage (m42 330 CPU seconds, m40
+188, m49 171, m34 162, m23 103, m44 42). The dearest rows left are the bira rows (m24 137, m22 96
+and m23 50), whose script has no setting that picks a case, m33 (80, killed late in the first
+build of the repair bench), m14 (63) and m46 (55).
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~

@@ -22,11 +22,13 @@ stop at their first failed check under `AMB_FAIL_FAST` are built with it in make
 define of the runner's own would change every file; a passing run never reaches it. `FAIL_FAST=1`
 stops the bench script at its first failing configuration. The rows of one test run one after the
 other in `$BUILD_DIR/mutants/run/<test>`. `times.txt` there gives each row's test, seconds, exit
-code and CPU seconds.
+code and CPU seconds, and a line per eqy proof with its seconds, exit code and CPU seconds.
 
 `benches.txt` gives a row settings of its bench script (`BENCHES`, `BUILDS`, `SEEDS` and the like)
 that pick the bench or configuration that kills it; the whole test runs when they do not. A row
-with a proof in `eqy/` runs only its settings, because the proof decides it.
+with a proof in `eqy/` or a waiver runs only its settings, because the proof or the waiver decides
+it. After a run the runner reads the sources of every build from Verilator's `__ver.d` files, and a
+row whose builds never read the mutated file fails as NOTEST, killed or not.
 
 `draw.sh UNIT` draws a unit's share of lines once with `shuf` from a fixed seed, skipping comments,
 declarations and assertions, and picks each line's fault from a fixed operator list. Its kind column

@@ -11,6 +11,8 @@ mkdir -p "$log_dir"
 # Assertions are checked in simulation, because read_slang takes only single-expression properties.
 # read_slang turns an inferred latch into a loop through a multiplexer, so the loop checks find it.
 # A variable that nothing assigns reads as x here, and lint reports it instead.
+# read_slang lowers every process itself and folds constants after it, so a second proc pass only
+# repeats that work. The script asserts that no process is left instead.
 # The layout build (5) is the wrapper with the platform macros, whose models stand in for them.
 status=0
 for build in $BUILDS; do
@@ -26,7 +28,7 @@ for build in $BUILDS; do
   script="$macros
 read_slang --ignore-assertions --top $top -G BUILD=$build $files
 hierarchy -check -top $top
-proc
+select -assert-none p:*
 flatten
 opt_clean
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr

@@ -48,6 +48,19 @@ rm -rf "$results"
 mkdir -p "$results"
 items=()
 
+# CPU seconds (user and system) of the finished children of this job since its last call. The
+# times builtin has to run in the job's own shell, so it writes to a file of its own process.
+cpu=0
+cpu_last=0
+cpu_since() {
+  local file="$results/cpu.$BASHPID" total
+  times >"$file"
+  total=$(tail -n 1 "$file" |
+    awk '{ t = 0; for (i = 1; i <= 2; i++) { split($i, a, /[ms]/); t += a[1] * 60 + a[2] } printf "%.1f", t }')
+  cpu=$(awk -v a="$total" -v b="$cpu_last" 'BEGIN { printf "%.1f", a - b }')
+  cpu_last=$total
+}
+
 # PROOFS
 # A task passes only when SymbiYosys reports PASS. A timeout, an unknown status or a missing
 # summary is a failure. The tasks of the .sby files are taken in turn, one from each file, and
@@ -63,6 +76,7 @@ proof() {
   start=$(date +%s)
   (cd "$here" && timeout "$TIMEOUT" sby "${args[@]}") >"$log" 2>&1
   local seconds=$(($(date +%s) - start))
+  cpu_since
   local summary mode bound scope
   summary=$(grep -E 'DONE \(' "$log" | tail -n 1)
   mode=$(option "$here/$sby" "$task" mode)
@@ -73,9 +87,9 @@ proof() {
     *) scope="bounded, depth ${bound:-?}" ;;
   esac
   if [[ "$summary" == *"DONE (PASS"* ]]; then
-    echo "PASS formal $name $task ($scope, ${seconds}s)"
+    echo "PASS formal $name $task ($scope, ${seconds}s, $cpu CPU s)"
   else
-    echo "FAIL formal $name $task ($scope, ${seconds}s): ${summary:-no result} (log: $log)"
+    echo "FAIL formal $name $task ($scope, ${seconds}s, $cpu CPU s): ${summary:-no result} (log: $log)"
   fi
 }
 
@@ -116,14 +130,16 @@ sva_run() {
   shift 3
   local dir="$out/sva_$label"
   if ! JOBS=1 amb_unit_build "$dir" "$top" "$opt" -Wno-fatal "$@"; then
-    echo "FAIL sva $label: $amb_unit_error"
+    cpu_since
+    echo "FAIL sva $label ($cpu CPU s): $amb_unit_error"
     return
   fi
   "$dir/obj/tb" >"$dir/run.log" 2>&1
+  cpu_since
   if grep -q '^TEST PASSED' "$dir/run.log"; then
-    echo "PASS sva $label: $(sed -n 's/^TEST PASSED [^:]*: //p' "$dir/run.log")"
+    echo "PASS sva $label ($cpu CPU s): $(sed -n 's/^TEST PASSED [^:]*: //p' "$dir/run.log")"
   else
-    echo "FAIL sva $label: $(grep -m1 -E '^TEST FAILED|%Error|Assertion' "$dir/run.log")"
+    echo "FAIL sva $label ($cpu CPU s): $(grep -m1 -E '^TEST FAILED|%Error|Assertion' "$dir/run.log")"
   fi
 }
 fifo_sva() {

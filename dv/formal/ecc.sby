@@ -23,8 +23,9 @@ cover: depth 1
 
 [engines]
 # abc proves the codeword tasks in under a minute, where yices ran for minutes on 64-bit lanes.
+# bitwuzla decides the flags tasks in about 60% of yices's time at 128 bits.
 codeword: abc pdr
-flags: smtbmc yices
+flags: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

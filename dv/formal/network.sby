@@ -19,7 +19,8 @@ cover: mode cover
 cover: depth 90
 
 [engines]
-length: abc pdr
+# Signal correspondence and a rewrite ahead of pdr shorten the length proof
+length: abc scorr; dc2; pdr
 payload: abc pdr
 path: abc pdr
 config: abc pdr

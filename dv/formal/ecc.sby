@@ -23,9 +23,13 @@ cover: depth 1
 
 [engines]
 # abc proves the codeword tasks in under a minute, where yices ran for minutes on 64-bit lanes.
-# bitwuzla decides the flags tasks in about 60% of yices's time at 128 bits.
+# bitwuzla decides the flags tasks of the two wider lanes in about 60% and 85% of yices's time,
+# and yices is the faster of the two on the narrower lanes.
 codeword: abc pdr
-flags: smtbmc bitwuzla
+flags_d128: smtbmc bitwuzla
+flags_d64: smtbmc bitwuzla
+flags_d32: smtbmc yices
+flags_d16: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -22,8 +22,7 @@ cover: depth 24
 [engines]
 tag: abc pdr
 intact: abc bmc3
-# Signal correspondence and a rewrite ahead of pdr take a fifth off the delivered proof
-delivered: abc scorr; dc2; pdr
+delivered: abc pdr
 diag: abc pdr
 balance: abc bmc3
 count: abc pdr

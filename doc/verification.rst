@@ -782,7 +782,8 @@ proof states its depth, and an undecided proof counts as a failure.
 
 * Failure FIFO, 3 collars and depth 4, production and diagnostic mode, with pops and clears: a free
   symbolic record is delivered once and intact, nothing is lost or duplicated, the diagnostic mode
-  never drops, and the overflow count matches the drops.
+  never drops, and the overflow count matches the drops. Its cover task runs on yices (4.4 to 6.6 CPU seconds against 6.8
+  to 9.4 on bitwuzla).
 * Online port, SP latency 1 and 2 and 1R1W latency 1: every functional access waits at most two
   cycles, a functional read returns what a plain memory would, and the held word is restored with
   every functional write merged in order.
@@ -793,7 +794,8 @@ proof states its depth, and an undecided proof counts as a failure.
   one, any two or every stored bit, and decodes. A word without an error returns its data with no
   flag, every single error is corrected with the syndrome of its column, and every double error
   and the full inversion are flagged uncorrectable. A cover task per width shows that the
-  assumptions can be met.
+  assumptions can be met. The flags tasks of the 128-bit and 64-bit lanes run on bitwuzla (22 and
+  4.5 CPU seconds against 32 and 7.4 on yices), and the narrower lanes stay on yices.
 * Online port on an ECC collar (a 22-bit word that starts as a codeword), SP and 1R1W: the same
   wait, read and restore properties, the read and restore ones bounded at depth 10 because the
   PDR engine did not converge on them.
@@ -818,7 +820,8 @@ proof states its depth, and an undecided proof counts as a failure.
   Each solver step is one TCK edge, so the capture and shift at the rising edge and the update and
   the TDO flop at the falling edge take turns as in the RTL. The checker computes the expected path
   of a scan from ``sib_open`` at Capture-DR by the specification's rule, never from the design.
-  Five proofs, all unbounded (abc pdr):
+  Five proofs, all unbounded (abc pdr, the length proof after abc's ``scorr`` and ``dc2``, which took
+  47 to 57 CPU seconds against 68 to 97 with plain pdr):
 
   - Path: REG_ACCESS, STATUS and each result TDR capture and shift only on the path fixed at
     Capture-DR and hold their shift flops otherwise, a capture loads the capture value, a SIB's

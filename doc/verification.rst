@@ -311,6 +311,9 @@ build 4: the same tests but                  the same tests run on the default b
 build 0: ``tap_reset_started``               it runs in CI on build 1 with the same seed and checks the TAP bridge and
                                              the hub's register path, which do not depend on the collar count; build 0's
                                              coverage without it is 97.0% with every bin (97.1% with it)
+build 0: ``tap_reset_kept``                  the same reasons; on build 0 it took about 70 CPU seconds against 3 on build
+                                             1, and build 0's coverage is 96.4% (15,270 of 15,841 points) with every
+                                             bin, with it or without it
 ``tb_amb_repair`` on builds 3 and 4          the bench runs on build 0 in CI, which has the longest chain and the load
                                              time target, and the chain and load of builds 3 and 4 run in CI in
                                              ``fuse_load_applied`` and ``fuse_program_roundtrip`` (build 3)

@@ -773,8 +773,10 @@ were paired with it, because each rebuild of the access bench took 115 to 126 CP
 all seven were killed on its two-collar configuration by the harness's assertions (``a_sib_load``
 for m54 and m59, ``a_status_value``, ``a_config_reset``, ``a_config_change``,
 ``a_access_capture`` and ``a_start_on_path``), in 68 s and 68 CPU seconds for the seven. m55
-changes the bridge, which that bench leaves out, and stays on the access bench. No two-core CI
-run has been made with this pairing.
+changes the bridge, which that bench leaves out, and stays on the access bench. In the two-core
+``.ci/run`` with this pairing and the settings above, ``make mutants`` gave 58 passed and 0 failed
+in 1,213 s and 2,246 CPU seconds: 50 killed, 6 proved equivalent and 2 waived, with 1,177 CPU
+seconds of bench runs and 1,049 of eqy proofs.
 
 Formal
 ------

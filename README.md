@@ -205,8 +205,8 @@ Figures come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 190 passed, 0 failed in the two-core CI run (13 unit benches and 177 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
-| Whole CI run, two cores | 79 min 46 s (4,786 s, 9,400 CPU seconds) with the access network and the network's mutant pairing, before the cuts described below, which have not been measured on two cores. Before the pairing 102 min 4 s (6,124 s, 11,364 CPU seconds), with the other cores of the machine busy for its first 50 minutes. Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
+| Tests (unit benches and top-level lists) | 190 passed, 0 failed in the two-core CI run (14 unit benches and 176 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
+| Whole CI run, two cores | 63 min 47 s (3,827 s, 7,454 CPU seconds), 322 passed and 0 failed, with the access network, with the other cores of the machine idle. Before the cuts described below 79 min 46 s (4,786 s, 9,400 CPU seconds). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
 | Runs outside CI | With the access network: 22 passed, 1 failed (20 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 among them, the access bench on builds 1 and 4, the repair bench on builds 3 and 4, scheduler configuration 98), 35 min 32 s at `JOBS=2`. The access bench passed build 1 and was stopped by the runner's 1,800 s limit while compiling build 4, which then passed all 32 seeds run alone (see the known issues). Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
@@ -223,7 +223,7 @@ Figures come from the named make target on an 8-core machine.
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. Access network, two collars in one bank, through the design's TAP controller: a bit shifted in at TDI leaves at TDO after exactly as many shifts as the active path is long, at the network's end and at the TDO pin, no capture or update off the path, the configuration changing only at Update-DR under NETWORK or at a TAP reset, no start without the key or off the path, the payload where it stands (all unbounded), and a cover task at depth 90. 71 passed, 0 failed, with the SVA twins | proved | `make formal` |
 | Mutants (58 rows: the 30 of release 1.0, 10 drawn over the ECC lines, 10 over the scrubbing lines and 8 over the access network's lines, half in control) | 50 killed, 6 proved equivalent by eqy (m23, m34, m40, m42, m44, m49), 2 waived (m16, m28), in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, default build | 96.4% after exclusions (15,269 of 15,841 points, line 5,967 of 6,073, branch 9,302 of 9,768), 357 of 357 cover bins hit, in the two-core CI run | 90% and every bin | `make coverage` |
+| Line and branch coverage of the RTL, default build | 96.4% after exclusions (15,270 of 15,841 points, line 5,967 of 6,073, branch 9,303 of 9,768), 357 of 357 cover bins hit, in the two-core CI run | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build, before ECC and the access network | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, before scrubbing and the access network | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, scrubbing and the access network | 635,472 cells, 90,327 um2. Setup at WC +190.16 ps on `clk` (a collar's functional request to its macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +729.9 ps (64 register bits). 105,739 registers on `clk` and 701 on `tck`. Hold at BC before placement, reported only: -1.06 ps on `clk` at the failure FIFO's register-file write-data inputs, +30.83 ps on `tck`. 30 min 26 s at `JOBS=2`, 5.3 GB at most | no negative slack at 450 MHz | `make synth BUILD=0` |
@@ -236,38 +236,31 @@ Figures come from the named make target on an 8-core machine.
 The repair-rate table in `doc/verification.rst` gives every spare configuration, and the area and
 analysis time of each scheme.
 
-Time of each stage of the two-core CI run of 102 minutes, before the network's mutant pairing (`TIME`
-lines of `.ci/run`):
+Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`, and the runner's own
+`times.txt` for the parts of `make test`):
 
 | Stage | Make target | Wall | CPU seconds |
 |---|---|---|---|
-| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 5 min 47 s, 3 min 33 s, 20 min 12 s | 237, 154, 805 |
-| testbench compiles, builds 0 (with coverage) to 6 | `make test` | | 1,474 |
-| unit benches (13) | `make test` | | 2,173 (the access bench 904) |
-| top-level runs (177) | `make test` | | 1,829 |
-| test, whole stage | `make test` | 56 min 33 s | 6,774 |
-| coverage report on the data of make test | `make coverage REUSE=1` | 11 s | 10 |
-| mutants (58 rows) | `make mutants` | 45 min 15 s | 4,577 |
-| whole run | `.ci/run` | 102 min 4 s | 11,364 |
+| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 5 min 0 s, 2 min 49 s, 14 min 12 s | 187, 114, 555 |
+| testbench compiles, builds 0 (with coverage) to 6 | `make test` | | 1,252 |
+| unit benches (14) | `make test` | | 1,348 (the access bench 309, the online bench 247) |
+| top-level runs (176) | `make test` | | 1,643 |
+| test, whole stage | `make test` | 43 min 23 s | 4,340 |
+| coverage report on the data of make test | `make coverage REUSE=1` | 9 s | 9 |
+| mutants (58 rows) | `make mutants` | 20 min 13 s | 2,246 (bench runs 1,177, eqy proofs 1,049) |
+| whole run | `.ci/run` | 63 min 47 s | 7,454 |
 
 The run was `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone with a cold
-compiler cache, with every other process of the machine (6 cores) kept off cores 0 and 1. For
-the first 50 minutes the other cores ran the whole default build's synthesis, `make gates`,
-`make regress` and the access bench on build 4, and for the rest they were idle. The commits
-after the one it ran change only the README, `doc/` and the descriptive lines of
-`dv/known_issues.txt`. Against the scrubbing run (75 min 34 s) the access network added 14
-top-level runs, the network cases of the access bench (its C++ now takes about 14 minutes to
-compile on one core), six formal tasks and two SVA twins, and eight mutant rows, each of which
-builds the access bench again (m61 in 665 CPU seconds). The online rows m45 to m48 now build
-one harness each. After this run, seven of the network's mutant rows were paired with the network's
-SVA bench, which kills them in about 10 CPU seconds each, and that bench became a unit bench
-of `make test`. A two-core run with that pairing took 79 min 46 s (4,786 s, 9,400 CPU seconds:
-test 6,160, mutants 3,227, formal 722, lint 202, elab 148; 323 passed, 0 failed). Since then the
-access bench builds its register and network cases as two benches (507 CPU seconds against 888
-for build 0), its mutant rows take 16 to 19 seconds each, the SVA twins come from the compiler
-cache of `make test`, m28 runs one harness of the online bench (25 CPU seconds against 168), and
-the network and online cover tasks run on yices. `openocd_march` moved from build 1 to build 0.
-No two-core run has been made on these sources.
+compiler cache, with the other six cores of the machine idle. The commits after the one it ran
+change only the README, `doc/` and the descriptive lines of `dv/known_issues.txt`. Against the
+run of 79 min 46 s, the access bench builds its register and network cases as two benches, its
+mutant rows and seven network rows run on cheaper settings, m28 runs one harness of the online
+bench, the SVA twins come from the compiler cache of `make test`, some formal tasks run on
+faster engines, `make elab` runs one `proc` pass instead of two, and `tap_reset_kept` on the
+default build runs in `make regress`. Each stage's CPU seconds are now taken in a subshell of its
+own. Before, the lane's seconds were also counted in the stage during which it ended, so the
+earlier `make test` figures (6,774 and 6,160 CPU seconds) held the lane's as well. The whole-run
+figures were right.
 
 Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`), from a run before the
 access network:
@@ -314,8 +307,7 @@ weakness of the design, with its reason. No test fails. In short:
   the whole-word scrub cover bins are excluded on the default build. m16 is waived, because eqy
   cannot prove it without grouping nets.
 - The whole 64-collar build has not been synthesized.
-- The last two-core CI run took 79 min 46 s with the access network, against an aim of 60. The
-  cuts made since have not been measured on two cores.
+- The two-core CI run takes 63 min 47 s with the access network, against an aim of 60.
 - On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests
   see part of a pass. Build 1 runs no top-level repair or online test. No functional, online or
   repair test runs on a whole-word collar of the layout build.

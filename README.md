@@ -207,7 +207,7 @@ Figures come from the named make target on an 8-core machine.
 |---|---|---|---|
 | Tests (unit benches and top-level lists) | 190 passed, 0 failed in the two-core CI run (14 unit benches and 176 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
 | Whole CI run, two cores | 63 min 47 s (3,827 s, 7,454 CPU seconds), 322 passed and 0 failed, with the access network, with the other cores of the machine idle. Before the cuts described below 79 min 46 s (4,786 s, 9,400 CPU seconds). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
-| Runs outside CI | With the access network: 22 passed, 1 failed (20 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 among them, the access bench on builds 1 and 4, the repair bench on builds 3 and 4, scheduler configuration 98), 35 min 32 s at `JOBS=2`. The access bench passed build 1 and was stopped by the runner's 1,800 s limit while compiling build 4, which then passed all 32 seeds run alone (see the known issues). Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
+| Runs outside CI | With the access network: 24 passed, 0 failed (21 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 and `tap_reset_started` and `tap_reset_kept` on build 0 among them, the access bench on builds 1 and 4 with both groups of cases, the repair bench on builds 3 and 4, scheduler configuration 98), 13 min 30 s and 2,410 CPU seconds at `JOBS=4`. Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
 | Key-on length, default build | 40,991 cycles against the model's 40,990 (0.00%), with ECC on five collars | within 2% | `make test` (`march_keyon_throughput`) |

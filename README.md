@@ -253,8 +253,8 @@ Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`, and the ru
 The run was `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone with a cold
 compiler cache, with the other six cores of the machine idle. The commits after the one it ran
 change only the README, `doc/` and the descriptive lines of `dv/known_issues.txt`. Against the
-run of 79 min 46 s, the access bench builds its register and network cases as two benches, its
-mutant rows and seven network rows run on cheaper settings, m28 runs one harness of the online
+run of 79 min 46 s, the access bench builds its register and network cases as two benches, so
+its mutant rows build less, m21, m39 and m42 run on cheaper settings, m28 runs one harness of the online
 bench, the SVA twins come from the compiler cache of `make test`, some formal tasks run on
 faster engines, `make elab` runs one `proc` pass instead of two, and `tap_reset_kept` on the
 default build runs in `make regress`. Each stage's CPU seconds are now taken in a subshell of its

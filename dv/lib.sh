@@ -82,12 +82,14 @@ amb_read_units() {
 }
 
 # CPU SECONDS
-# User and system seconds of the finished children of the calling shell. The times builtin must
-# run in that shell, not in a command substitution, so it writes to a file first.
+# amb_cpu FILE [DECIMALS] sets amb_cpu_seconds to the user and system seconds of the finished
+# children of the calling shell, truncated to whole seconds or with DECIMALS places. The times builtin must run in that
+# shell, not in a command substitution, so it writes to FILE first.
 amb_cpu() {
   times >"$1"
-  amb_cpu_seconds=$(tail -n 1 "$1" |
-    awk '{ t = 0; for (i = 1; i <= 2; i++) { split($i, a, /[ms]/); t += a[1] * 60 + a[2] } printf "%d", t }')
+  amb_cpu_seconds=$(tail -n 1 "$1" | awk -v places="${2:-0}" '
+    { t = 0; for (i = 1; i <= 2; i++) { split($i, a, /[ms]/); t += a[1] * 60 + a[2] } }
+    END { if (places == 0) printf "%d", t; else printf "%." places "f", t }')
 }
 
 # UNIT BENCH BUILD

@@ -53,12 +53,9 @@ items=()
 cpu=0
 cpu_last=0
 cpu_since() {
-  local file="$results/cpu.$BASHPID" total
-  times >"$file"
-  total=$(tail -n 1 "$file" |
-    awk '{ t = 0; for (i = 1; i <= 2; i++) { split($i, a, /[ms]/); t += a[1] * 60 + a[2] } printf "%.1f", t }')
-  cpu=$(awk -v a="$total" -v b="$cpu_last" 'BEGIN { printf "%.1f", a - b }')
-  cpu_last=$total
+  amb_cpu "$results/cpu.$BASHPID" 1
+  cpu=$(awk -v a="$amb_cpu_seconds" -v b="$cpu_last" 'BEGIN { printf "%.1f", a - b }')
+  cpu_last=$amb_cpu_seconds
 }
 
 # PROOFS

@@ -83,8 +83,8 @@ amb_read_units() {
 
 # CPU SECONDS
 # amb_cpu FILE [DECIMALS] sets amb_cpu_seconds to the user and system seconds of the finished
-# children of the calling shell, truncated to whole seconds or with DECIMALS places. The times builtin must run in that
-# shell, not in a command substitution, so it writes to FILE first.
+# children of the calling shell, truncated to whole seconds or with DECIMALS places. The times
+# builtin must run in that shell, not in a command substitution, so it writes to FILE first.
 amb_cpu() {
   times >"$1"
   amb_cpu_seconds=$(tail -n 1 "$1" | awk -v places="${2:-0}" '

@@ -146,12 +146,12 @@ module amb_scheduler
 
   assign strap_hit = fuse_done && !fuse_seen_q && keyon_req;
   assign keyon_want = keyon_pending_q || strap_hit;
-  assign start_run = (phase_q == PHASE_IDLE) && cmd_run;
-  assign start_keyon = (phase_q == PHASE_IDLE) && !cmd_run
+  assign start_run = (phase_q == PHASE_IDLE) && !run_done_q && cmd_run;
+  assign start_keyon = (phase_q == PHASE_IDLE) && !run_done_q && !cmd_run
       && (cmd_keyon || (fuse_done && keyon_want));
   assign start_any = start_run || start_keyon;
   assign keyon_pending_next = keyon_want && !start_keyon;
-  assign keyon_active_next = start_keyon || (keyon_active_q && !(finish_now && keyon_run_q));
+  assign keyon_active_next = start_keyon || (keyon_active_q && !(run_done_q && keyon_run_q));
   assign abort_now = (phase_q != PHASE_IDLE) && (cmd_abort || abort_q);
 
   always_comb begin
@@ -304,16 +304,20 @@ module amb_scheduler
             phase_q <= PHASE_IDLE;
             run_done_q <= 1'b1;
             run_pass_q <= run_clean;
-            if (keyon_run_q) begin
-              keyon_done_q   <= 1'b1;
-              keyon_pass_q   <= run_clean;
-              keyon_cycles_q <= run_count_q + 1'b1;
-            end else begin
-              run_cycles_q <= run_count_q + 1'b1;
-            end
           end
         end
       endcase
+
+      // The cycle after the last group retires is the end cycle, in which every result is set
+      if (run_done_q) begin
+        if (keyon_run_q) begin
+          keyon_done_q   <= 1'b1;
+          keyon_pass_q   <= run_pass_q;
+          keyon_cycles_q <= run_count_q + 1'b1;
+        end else begin
+          run_cycles_q <= run_count_q + 1'b1;
+        end
+      end
     end
   end
 
@@ -437,7 +441,7 @@ module amb_scheduler
 
   // OUTPUTS
   // A key-on test that waits behind a RUN keeps the command path busy between the two
-  assign sched_busy = (phase_q != PHASE_IDLE) || keyon_pending_q;
+  assign sched_busy = (phase_q != PHASE_IDLE) || run_done_q || keyon_pending_q;
   assign run_done = run_done_q;
   assign run_pass = run_pass_q;
   assign collar_done = collar_done_q;

@@ -37,7 +37,6 @@ module amb_status
     output logic                               irq
 );
 
-  logic run_done_late;
   logic run_finished;
   logic core_alive;
   logic [INT_W-1:0] int_set;
@@ -45,18 +44,15 @@ module amb_status
   logic [ERR_W-1:0] err_event;
 
   // RUN RESULT
-  // The result level is sampled one cycle after the done pulse, to allow the scheduler to
-  // update it in the same cycle as the pulse or in the next one.
+  // The done pulse marks the end cycle, in which run_pass is already valid.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_done_late <= 1'b0;
       run_finished <= 1'b0;
       core_alive <= 1'b0;
     end else begin
-      run_done_late <= run_done;
       if (run_start) begin
         run_finished <= 1'b0;
-      end else if (run_done_late) begin
+      end else if (run_done) begin
         run_finished <= 1'b1;
       end
       core_alive <= 1'b1;
@@ -66,8 +62,8 @@ module amb_status
   // INTERRUPT EVENTS
   always_comb begin
     int_set = '0;
-    int_set[INT_DONE] = run_done_late;
-    int_set[INT_FAIL] = run_done_late && !run_pass;
+    int_set[INT_DONE] = run_done;
+    int_set[INT_FAIL] = run_done && !run_pass;
     int_set[INT_TIMEOUT] = evt_timeout;
     int_set[INT_ONLINE_ERR] = evt_online_err;
     int_set[INT_FUSE_ERR] = evt_fuse_err;

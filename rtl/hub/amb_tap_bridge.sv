@@ -41,6 +41,7 @@ module amb_tap_bridge
 
   // TCK domain
   logic tck_core_rst_n;
+  logic core_live;  // core out of reset at the last TCK edge
   logic ack_tck;
   link_state_e link_state;
   logic req;
@@ -103,6 +104,16 @@ module amb_tap_bridge
       .q    (ack_tck)
   );
 
+  // The core reset asserts asynchronously, so it enters the take logic through this one flop,
+  // and every flop of a take acts on the sampled value. Only the owed record resets from it.
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      core_live <= 1'b0;
+    end else begin
+      core_live <= tck_core_rst_n;
+    end
+  end
+
   assign start = access_start;
   assign outstanding = pending || (link_state == LINK_REQUEST) || held;
   assign taken = access_capture && (held || lost_pending);
@@ -150,7 +161,7 @@ module amb_tap_bridge
           // The response is stable from before ack rises until req falls, so it is taken as is. A
           // core reset ends that guarantee while the synchronizer still carries ack, so nothing is
           // taken until the core is out of reset, and the request is then answered lost.
-          if (ack_tck && tck_core_rst_n) begin
+          if (ack_tck && core_live) begin
             req <= 1'b0;
             held <= 1'b1;
             held_error <= ack_error;
@@ -430,7 +441,7 @@ module amb_tap_bridge
   ));
 
   a_no_result_in_core_reset :
-  assert property (@(posedge tck) disable iff (!trst_n) $rose(held) |-> $past(tck_core_rst_n));
+  assert property (@(posedge tck) disable iff (!trst_n) $rose(held) |-> $past(core_live));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -105,6 +105,7 @@ module amb_scrub
   // Entry 0 is the head and valid entries are contiguous from it. A corrected read response
   // is compared with every entry and the word being scrubbed at once.
   logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] valid_live;  // valid_q with a start or clear applied
   logic [Entries-1:0] valid_d;
   logic [Entries-1:0][AddrW-1:0] addr_q;
   logic [Entries-1:0][AddrW-1:0] addr_d;
@@ -117,22 +118,26 @@ module amb_scrub
   logic pop;
   logic demand_q;
 
+  // A start or clear empties the queue in its own cycle, so a response in that cycle meets
+  // an empty queue.
+  assign valid_live = (start || clear) ? '0 : valid_q;
+
   for (genvar e = 0; e < Entries; e++) begin : g_match
-    assign match[e] = valid_q[e] && (addr_q[e] == rsp_addr);
+    assign match[e] = valid_live[e] && (addr_q[e] == rsp_addr);
   end
 
   assign take = active && rsp_corrected;
   assign duplicate = (match != '0) || (scrubbing && (rsp_addr == word_addr));
   assign ignore = take && duplicate;
-  assign insert = take && !duplicate && !valid_q[Entries-1];
-  assign drop = take && !duplicate && valid_q[Entries-1];
+  assign insert = take && !duplicate && !valid_live[Entries-1];
+  assign drop = take && !duplicate && valid_live[Entries-1];
   assign pop = read_go && demand_q;
 
   always_comb begin
     logic [Entries-1:0] valid;
     logic [Entries:0] below;  // entry below is valid, or the head
     logic [Entries-1:0][AddrW-1:0] addr;
-    valid = (start || clear) ? '0 : valid_q;
+    valid = valid_live;
     addr  = addr_q;
     if (pop) begin
       valid = valid >> 1;
@@ -167,16 +172,17 @@ module amb_scrub
   logic head_kept;
   logic head_new;
 
-  assign head_kept = !(start || clear) && valid_q[0];
+  assign head_kept = valid_live[0];
   assign head_new = take && (match == '0) && !((reading_q || wb_pending) && (rsp_addr == word_addr));
-  assign pick_demand = (head_kept || head_new) && !demand_q;
+  assign pick_demand = (head_kept || head_new) && !(demand_q && !start);
   assign head_addr = head_kept ? addr_q[0] : rsp_addr;
   assign demand_word = demand_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) demand_q <= 1'b0;
-    else if (start || clear) demand_q <= 1'b0;
+    else if (clear) demand_q <= 1'b0;
     else if (choose) demand_q <= pick_demand;
+    else if (start) demand_q <= 1'b0;
   end
 
   // COUNTS

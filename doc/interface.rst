@@ -70,8 +70,8 @@ Port                Dir    Width  Description
 ``fuse_rsp_valid``  in     1      One response per request, in request order.
 ``fuse_rsp_rdata``  in     32     Read data of a read request.
 ``keyon_req``       in     1      Key-on strap. Sampled once per core reset (see `Key-on test`_).
-``keyon_done``      out    1      Level. A key-on test has ended since the core reset.
-``keyon_pass``      out    1      Level. Result of the last key-on test, meaningful with ``keyon_done``.
+``keyon_done``      out    1      Level. A key-on test has ended since the core reset. Cleared when the next key-on test is accepted.
+``keyon_pass``      out    1      Level. Result of the last key-on test, meaningful with ``keyon_done``. Cleared when the next key-on test is accepted.
 ==================  =====  =====  ===========================================================
 
 Per collar (arrays indexed by collar number ``c``):
@@ -159,26 +159,26 @@ data once more for read latency 2. The 22 bits of collar 3's macro are one 16-bi
 
 Default build:
 
-======  =============  ======  ===  =======  ============  =====  =====  =======  =====================
-Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Group  ECC      Row scramble
-======  =============  ======  ===  =======  ============  =====  =====  =======  =====================
-0       4096 x 72      SP      8    2        4 / 4 / 0     RM     0      1 x 64   none
-1       4096 x 72      SP      8    2        4 / 4 / 0     ESP    0      1 x 64   none
-2       3072 x 64      SP      8    2        2 / 2 / 0     ESP    1      none     none
-3       2048 x 64      1R1W    4    1        2 / 2 / 0     ESP    1      none     none
-4       2048 x 39      SP      4    1        2 / 1 / 0     RM     2      1 x 32   none
-5       1536 x 32      SP      4    1        2 / 2 / 0     ESP    2      none     none
-6       1024 x 72      SP      4    2        2 / 2 / 0     RM     3      1 x 64   4 bits, swap 0 and 1, invert 2
-7       1024 x 39      1R1W    4    1        1 / 1 / 0     ESP    3      1 x 32   none
-8       512 x 64       SP      4    1        1 / 1 / 0     ESP    4      none     none
-9       640 x 32       SP      2    1        0 / 0 / 8     WORD   4      none     none
-10      256 x 32       SP      2    1        0 / 2 / 0     ESP    5      none     3 bits, swap 0 and 1, invert 0
-11      256 x 64       1R1W    2    1        0 / 0 / 8     WORD   5      none     none
-12      128 x 64       1R1W    1    1        0 / 0 / 8     WORD   6      none     none
-13      128 x 32       SP      1    1        0 / 0 / 8     WORD   6      none     none
-14      64 x 32        SP      1    1        0 / 0 / 0     NONE   7      none     none
-15      64 x 32        1R1W    1    2        0 / 0 / 8     WORD   7      none     none
-======  =============  ======  ===  =======  ============  =====  =====  =======  =====================
+======  =============  ======  ===  =======  ============  =====  ==========  =====  =======  =====================
+Collar  Words x bits   Port    Mux  Latency  R / C / CAM   BIRA   Whole word  Group  ECC      Row scramble
+======  =============  ======  ===  =======  ============  =====  ==========  =====  =======  =====================
+0       4096 x 72      SP      8    2        4 / 4 / 0     RM     no          0      1 x 64   none
+1       4096 x 72      SP      8    2        4 / 4 / 0     ESP    no          0      1 x 64   none
+2       3072 x 64      SP      8    2        2 / 2 / 0     ESP    no          1      none     none
+3       2048 x 64      1R1W    4    1        2 / 2 / 0     ESP    no          1      none     none
+4       2048 x 39      SP      4    1        2 / 1 / 0     RM     no          2      1 x 32   none
+5       1536 x 32      SP      4    1        2 / 2 / 0     ESP    no          2      none     none
+6       1024 x 72      SP      4    2        2 / 2 / 0     RM     no          3      1 x 64   4 bits, swap 0 and 1, invert 2
+7       1024 x 39      1R1W    4    1        1 / 1 / 0     ESP    no          3      1 x 32   none
+8       512 x 64       SP      4    1        1 / 1 / 0     ESP    no          4      none     none
+9       640 x 32       SP      2    1        0 / 0 / 8     WORD   no          4      none     none
+10      256 x 32       SP      2    1        0 / 2 / 0     ESP    no          5      none     3 bits, swap 0 and 1, invert 0
+11      256 x 64       1R1W    2    1        0 / 0 / 8     WORD   no          5      none     none
+12      128 x 64       1R1W    1    1        0 / 0 / 8     WORD   no          6      none     none
+13      128 x 32       SP      1    1        0 / 0 / 8     WORD   no          6      none     none
+14      64 x 32        SP      1    1        0 / 0 / 0     NONE   no          7      none     none
+15      64 x 32        1R1W    1    2        0 / 0 / 8     WORD   no          7      none     none
+======  =============  ======  ===  =======  ============  =====  ==========  =====  =======  =====================
 
 The default toggle budget is 512. The scramble of a shape maps the logical row (word address
 divided by ``mux``) to the physical row: physical row bit ``i`` is logical row bit ``perm[i]``,
@@ -328,6 +328,9 @@ cycle ``t + read_lat``. An SP macro uses ``rd_addr`` when ``rd_en`` is high and 
 ``wr_en`` is high, and the collar never raises both on an SP collar. A 1R1W macro takes one read
 and one write per cycle, read first on the same word.
 
+A functional read or write reaches the main or spare-row macro in the cycle in which it is accepted,
+unless the word CAM serves it or it is a write merged into the held word of the online test.
+
 Addresses on the macro ports are physical. For a logical word address ``a`` below ``depth`` the
 collar sends ``{scramble(a / mux), a mod mux}`` to the main macro, for functional and test
 accesses alike, so the functional logic sees a plain memory. Bit ``i`` of the word at mux select
@@ -343,6 +346,8 @@ Write masks:
   ``wr_data`` carries the codeword. Spare IO bits are not written while no spare column is in use.
 * Raw-mode test writes set all ``W + C`` mask bits.
 * Repaired-mode test writes set the ``W`` data bits and leave the spare IOs unwritten.
+
+The mask bit of an IO that a column entry lists is free.
 
 A macro of a whole-word collar has no write mask, so ``wr_mask`` is not used there and every write
 stores all ``W + C`` bits of ``wr_data``. The IOs outside the data path (unused spare IOs and the
@@ -672,8 +677,8 @@ Bit  Name                Meaning
 1    DONE                A RUN or key-on test has ended since reset. Cleared when the next one is accepted.
 2    PASS                Result of the last RUN or key-on test, meaningful with DONE.
 3    KEYON_ACTIVE        A key-on test is running (from its start to its end).
-4    KEYON_DONE          A key-on test has ended since reset (same as the ``keyon_done`` pin).
-5    KEYON_PASS          Result of the last key-on test (same as the ``keyon_pass`` pin).
+4    KEYON_DONE          A key-on test has ended since reset (same as the ``keyon_done`` pin). Cleared when the next key-on test is accepted.
+5    KEYON_PASS          Result of the last key-on test (same as the ``keyon_pass`` pin). Cleared when the next key-on test is accepted.
 6    ONLINE_ACTIVE       Online test enabled, from ONLINE_START until every collar has released after ONLINE_STOP.
 9:8  FUSE_STATE          0 loading, 1 applied, 2 blank, 3 corrupt.
 10   FUSE_BUSY           A fuse load, a programming or a repair apply in progress.
@@ -1190,7 +1195,7 @@ Kind  Name          Action at one address
 ====  ============  ===================================================================
 0     READ          Read and compare with the background, inverted when polarity is 1.
 1     WRITE         Write the background, inverted when polarity is 1.
-2     INV_WRITE     Write the complement of what the element's previous read at this address expected.
+2     INV_WRITE     Write the complement of what the latest read of the same visit of this address expected.
 3     HAMMER_READ   ``H`` reads in consecutive cycles, compared, one record at most.
 4     HAMMER_WRITE  ``H`` writes of the background (with polarity) in consecutive cycles.
 5     PAUSE         Wait PAUSE_CYCLES cycles. Only as operation 0, see below.
@@ -1247,9 +1252,9 @@ Data:
 * The background ``B(a)`` of address ``a`` is a ``W + C``-bit word (see `Data backgrounds`_).
 * READ and HAMMER_READ expect ``B(a)``, inverted when the polarity is 1. WRITE and HAMMER_WRITE write
   the same value.
-* INV_WRITE writes the complement of the value expected by the element's latest READ or HAMMER_READ
-  at the same address. With no earlier read in the element it writes the complement of ``B(a)``. Its
-  own polarity bit is ignored.
+* INV_WRITE writes the complement of the value expected by the latest READ or HAMMER_READ of the
+  same visit of the address. With no earlier read in that visit it writes the complement of
+  ``B(a)``. Its own polarity bit is ignored.
 * In raw mode all ``W + C`` bits are written and compared. In repaired mode the test sees ``W`` bits:
   the spare IOs are not written and the compare ignores them.
 * A compared read fails when any compared bit differs. The failing IO vector is read data XOR
@@ -1587,6 +1592,7 @@ SP functional read and write in one cycle                       Not allowed (ass
 Two groups wanting the same slot or budget                      Lowest-numbered pending group that fits first, one start per cycle.
 Timeout and normal end of a group in one cycle                  Normal end wins (PASS or FAIL).
 ABORT and normal end of a run in one cycle                      Normal end wins, the ABORT finds the block idle.
+ABORT after the last running collar ends, before the run ends   Normal end or ABORTED (free). STATUS, INT_STATUS and GROUP_STATUS agree.
 ABORT during a diagnostic stall                                 Collar ends without a rerun, its queued records still reach the FIFO.
 Functional access and online test on one collar                 See `Online transparent test`_.
 ECC error in the cycle of a capture                             Goes into the new live record and counts as its first, so a corrected read then sets INT_ECC_CE only with a threshold of 1.
@@ -1619,9 +1625,11 @@ ONLINE_START in scrub mode, a collar without ECC selected       Rejected, nothin
 Redundancy analysis
 -------------------
 
-Each collar with spares analyses the fails of its raw-mode runs. A collar's scheme is fixed by the
-build (SHAPE1 BIRA field): ESP or RM for collars with spare rows or columns, WORD for collars with
-spare words, NONE for collars without spares. Repaired-mode runs are not analysed and leave the last
+Each collar analyses the fails of its raw-mode runs. A collar's scheme is fixed by the build
+(SHAPE1 BIRA field): ESP or RM for collars with spare rows or columns, WORD for collars with spare
+words, NONE for collars without spares. A collar without spares reports a valid, repairable result
+with no spare after a raw-mode run without a failing read, and a valid result that is not
+repairable after one with a failing read. Repaired-mode runs are not analysed and leave the last
 result alone.
 
 Fault table
@@ -1640,6 +1648,9 @@ space.
   main row with more faulty IOs than ``C`` reserves a spare row, and an IO with more faulty main rows
   than ``R`` reserves a column entry. A reservation counts a spare and names the line, but does not
   bind a spare. Later fails on a reserved line are not stored.
+* Must-repair is decided as each fail arrives, before it is stored. A bit on an IO that already has
+  ``R`` faulty stored main rows reserves that IO and is not stored, and a fail takes a new table row
+  only for the bits that are left. A stored row keeps its entry.
 * A fault of a main row in a spare IO stays an ordinary cell fault. It does not mark that spare IO
   unusable, so one bad main row does not disable every spare column.
 * The table holds ``R + R x C + R + 1`` main rows (at least one). A fail that needs a new row when
@@ -1667,7 +1678,7 @@ reserved lines first and then repeats two steps until every stored fault of a ma
 
 A fault that is left when no spare of either kind remains makes the map not repairable. WORD gives
 each distinct failing logical word one CAM entry, in the order in which the words first failed, and
-more distinct words than entries is not repairable.
+more distinct words than entries is not repairable and sets the table overflow bit.
 
 The replaced main rows, in ascending order, are then bound to spare rows. Spare rows are taken in
 order of the fewest faulty IOs that are not already taken out, the lower index first on a tie. A
@@ -1685,7 +1696,8 @@ plan), and never a map it rejects.
 
 The result stays in the collar until the next raw-mode run of that collar starts. It is read
 through the collar window and taken into the active repair state by REPAIR_APPLY or FUSE_PROGRAM.
-COLLAR_STATUS bit 2 (repair needed) and bit 3 (not repairable) show it for every collar.
+COLLAR_STATUS bit 2 (repair needed) is set by a repairable result that allocated at least one
+spare, and bit 3 (not repairable) by a result that is not repairable.
 
 Repair steering, chain and fuses
 --------------------------------
@@ -1761,9 +1773,9 @@ stays low until it ends, whatever its outcome, and the key-on test waits for it.
 2. A header without the magic, or with a count above the build's chain entries or above 1,022, is
    corrupt.
 3. Records are read in order and expanded into the chain stream, with zeros for every entry that
-   has no record. A record whose entry index is not above the previous one's, whose entry index is
-   past the last entry, whose value does not fit the entry's width, or whose other bits are set
-   makes the image corrupt. Entries up to the last one are pushed.
+   has no record. A record makes the image corrupt when its other bits are set (error 5), else
+   when its entry index is not above the previous one's (error 4), else when it is past the last
+   entry or its value is too wide for its entry (error 5). Entries up to the last one are pushed.
 4. The CRC word is read and compared. When it matches and every record was good, the chain is
    applied and FUSE_STATE becomes applied.
 
@@ -1874,13 +1886,14 @@ Word test
 ~~~~~~~~~
 
 Each enabled collar walks its logical words in binary order, 0 to ``depth - 1``, and starts again.
-One word test is four accesses through the repair steering: read the word into the save register,
-write its inverse, read it and compare with the inverse that was written, write the save register
-back. The inverse write waits for the first read's data, so a word test takes at least
-``read_lat + 4`` cycles. Between word tests the collar waits ``rate`` idle cycles, counted from the
-restore to the next first read. An error is a second read that differs
-from what the inverse write wrote, with every functional write merged since. The first error sets
-the collar's error flag, INT_ONLINE_ERR and ONLINE_STATUS, and the collar goes on testing.
+Every ONLINE_START begins the walk at word 0. One word test is four accesses through the repair
+steering: read the word into the save register, write its inverse, read it and compare with the
+inverse that was written, write the save register back. The inverse write waits for the first
+read's data, so a word test takes at least ``read_lat + 4`` cycles. Between word tests the collar
+waits ``rate`` idle cycles, counted from the restore to the next first read. An error is a second
+read that differs from what the inverse write wrote, with every functional write merged since.
+The first error sets the collar's error flag, INT_ONLINE_ERR and ONLINE_STATUS, and the collar goes
+on testing.
 
 At the end of each pass the collar also compares two MISRs (32 bits, polynomial
 ``x^32 + x^22 + x^2 + x + 1``, folded over the word in 32-bit slices) that it accumulates over the

@@ -180,6 +180,10 @@ configuration (`syn/asap7/config.mk`) and one SDC (`syn/asap7/constraints.sdc`),
 hold slack at the slow (WC) or fast (BC) corner, or a port without both a minimum and a maximum
 delay.
 
+Laid out alone, a collar unit's `hub_cmd`, `hub_rsp` and `hub_fail` ports (with `hub_fail_valid`
+and `hub_fail_ready`) are the internal link of `amb_pnr_top`. With `hub_cmd` all zero except mode
+0 (functional) and `func_en` 1, the unit serves its functional port as it does in `amb_pnr_top`.
+
 The flow repairs hold to a 30 ps margin (`HOLD_SLACK_MARGIN`). Repaired to zero on estimated
 parasitics, the hub's register-file write-data pins (50 ps library hold, late clock pins on a long
 macro clock net) stayed within a picosecond of zero and went negative after extraction. With the
@@ -321,3 +325,5 @@ weakness of the design, with its reason. No test fails. In short:
 - Checks that no test reaches: a TAP start while the core finishes a dropped handshake, the lost
   bit after a core reset once the core took the access, resets exactly at a bounding TCK edge, the
   LFSR queue of the RTL on every depth, and a TAP reset cover bin through `trst_n`.
+- Two features are not built: the shared-bus collar for clusters of small memories, and 2R2W
+  macros, which come after it.

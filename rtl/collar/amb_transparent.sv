@@ -115,6 +115,7 @@ module amb_transparent
   logic [15:0] gap_q;
   logic [7:0] wait_q;
   logic [7:0] wait_d;
+  logic [7:0] wait_next;
   logic steal_q;
   logic steal_d;
   logic [1:0] burst_q;
@@ -147,6 +148,7 @@ module amb_transparent
   logic waiting;
   logic permit;
   logic pipe_busy;
+  logic wb_end;  // write-back made or dropped
 
   logic check_valid_q;
   logic [DataW-1:0] check_data_q;
@@ -296,12 +298,18 @@ module amb_transparent
       (state_d == ST_RESTORE) || ((state_d == ST_SLOT) && wb_next);
 
   always_comb begin
-    wait_d = wait_q;
-    if (eng_rd_go || eng_wr_go || !(rd_pend || wr_pend)) wait_d = '0;
-    else if (usable && (wait_q != '1)) wait_d = wait_q + 8'd1;
+    wait_next = wait_q;
+    if (eng_rd_go || eng_wr_go || !(rd_pend || wr_pend)) wait_next = '0;
+    else if (usable && (wait_q != '1)) wait_next = wait_q + 8'd1;
   end
 
-  assign steal_d = pend_d && permit && (wait_d >= online.steal_threshold);
+  // A functional write that drops a waiting write-back ends that access without a go, so the
+  // next scrub read starts its wait at 0. The drop selects after the threshold compare, as late
+  // as pend_d.
+  assign wb_end = (state_q == ST_SLOT) && wb_pending && wb_done;
+  assign wait_d = wb_end ? '0 : wait_next;
+  assign steal_d = pend_d && permit &&
+      (wb_end ? (online.steal_threshold == '0) : (wait_next >= online.steal_threshold));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,6 +603,12 @@ module amb_transparent
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_n) !(steal_q && !(rd_pend || wr_pend)));
   assert property (@(posedge clk) disable iff (!rst_n) burst_q <= 2'd2);
+  // A steal past a zero threshold serves an access that already waited in the cycle before
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steal_q && (online.steal_threshold != '0) |->
+      $past(
+      (rd_pend || wr_pend) && !eng_rd_go && !eng_wr_go && (state_d == state_q)
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) window_q <= WindowW'(WindowMax));
   assert property (@(posedge clk) disable iff (!rst_n) !(second_go && second_wait_q));
   assert property (@(posedge clk) disable iff (!rst_n) !(first_ret && state_q != ST_FETCH));

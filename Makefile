@@ -37,7 +37,7 @@ formal:
 coverage:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) REUSE=$(REUSE) dv/coverage/run.sh
 
-# Layout build, unit by unit (PNR_UNITS, default collar0 collar1 collar2 hub)
+# Layout build, unit by unit (PNR_UNITS, default collar0 collar1 collar2 collar3 hub)
 pnr:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) syn/pnr.sh
 

@@ -114,22 +114,39 @@ fi
 # RESET FROM X IN ICARUS
 # Flops, macros and the fuse responder start at X, and both resets fall at 1 ps. The bench checks
 # the control outputs and the macro models count unknown enables from the first clock edge on.
+# Icarus cannot elaborate the package, so slang reports the collar count, the port struct widths
+# and the checked response bits, and the bench takes them as parameters.
 idir="$work/icarus"
 mkdir -p "$idir"
+layout=
+if slang --top port_layout rtl/pkg/amb_pkg.sv dv/gates/port_layout.sv \
+  >"$idir/port_layout.log" 2>&1; then
+  layout=$(sed -n 's/^.*\$info encountered: PORT-LAYOUT //p' "$idir/port_layout.log")
+fi
+params=()
+for field in $layout; do
+  [[ "$field" =~ ^[A-Z_]+=[0-9]+$ ]] && params+=("-Ptb_reset_x.$field")
+done
 macros=$(expand_list dv/mem/macros.f)
-if iverilog -g2012 -o "$idir/sim" -s tb_reset_x "$netlist" "${cells[@]}" $macros \
+if [ "${#params[@]}" != 6 ] || [ "$(wc -w <<<"$layout")" != 6 ]; then
+  echo "FAIL gates icarus: no port layout from the package (log: $idir/port_layout.log)"
+  status=1
+elif iverilog -g2012 "${params[@]}" -o "$idir/sim" -s tb_reset_x "$netlist" "${cells[@]}" $macros \
   dv/gates/tb_reset_x.sv >"$idir/build.log" 2>&1; then
   log="$idir/reset_x.log"
   timeout "$GATE_TIMEOUT" vvp -n "$idir/sim" +X_CHECK_FROM=0 >"$log" 2>&1
+  port_warnings=$(grep -c -E 'expects [0-9]+ bit\(s\), given' "$idir/build.log")
   macro_lines=$(grep -c '^MACRO-ENABLES' "$log")
   macro_bad=$(grep '^MACRO-ENABLES' "$log" | awk '$3 == 0 || $5 != 0' | wc -l)
   expected_macros=$(grep -c -E '^ *fake(ram|regfile)[0-9a-z_]* ' "$netlist")
-  if grep -q '^RESET-X PASS' "$log" && [ "$macro_lines" -gt 0 ] &&
+  if grep -q '^RESET-X PASS' "$log" && [ "$port_warnings" = 0 ] && [ "$macro_lines" -gt 0 ] &&
     [ "$macro_lines" = "$expected_macros" ] && [ "$macro_bad" = 0 ]; then
     echo "PASS gates icarus: $(grep -m1 '^RESET-X' "$log"), $macro_lines macros with known enables"
   else
-    echo "FAIL gates icarus: $(grep -m1 '^RESET-X' "$log"), $macro_lines of $expected_macros" \
-      "macros reported, $macro_bad with unknown enables (log: $log)"
+    echo "FAIL gates icarus: $(grep -m1 '^RESET-X' "$log"), $port_warnings port size warnings," \
+      "$macro_lines of $expected_macros macros reported, $macro_bad without samples or with" \
+      "unknown enables (log: $log)"
+    grep -m5 '^X-OUTPUT' "$log"
     status=1
   fi
 else

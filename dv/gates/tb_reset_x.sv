@@ -1,14 +1,15 @@
 // Gate-level reset bench: the layout netlist starts from X and must show known control outputs.
 `timescale 1ps / 1ps
-module tb_reset_x;
+module tb_reset_x #(
+    // Functional port layout of the layout build, from the package
+    parameter int N = 0,  // collars
+    parameter int REQ_W = 0,  // amb_func_req_t
+    parameter int RSP_W = 0,  // amb_func_rsp_t
+    parameter int RSP_RD_READY = 0,
+    parameter int RSP_WR_READY = 0,
+    parameter int RSP_RD_VALID = 0
+);
 
-  // Sizes of the layout build's functional ports (three collars)
-  localparam int N = 3;
-  localparam int REQ_W = 196;
-  localparam int RSP_W = 147;
-  localparam int RSP_RD_READY = 146;
-  localparam int RSP_WR_READY = 145;
-  localparam int RSP_RD_VALID = 144;
   localparam int CLK_HALF = 1111;
   localparam int TCK_HALF = 10000;
   localparam int RESET_CYCLES = 6;
@@ -91,37 +92,96 @@ module tb_reset_x;
     fuse_rsp_rdata <= '0;
   end
 
+  // PORT LAYOUT
+  // Icarus cannot elaborate the package, so the layout comes in as parameters and is checked
+  // against the netlist's flat ports before anything runs.
+  initial begin
+    if (N < 1 || REQ_W < 1 || RSP_W < 1) begin
+      $display("RESET-X FAIL: no port layout (N %0d, REQ_W %0d, RSP_W %0d)", N, REQ_W, RSP_W);
+      $finish;
+    end
+    if (RSP_RD_READY >= RSP_W || RSP_WR_READY >= RSP_W || RSP_RD_VALID >= RSP_W) begin
+      $display("RESET-X FAIL: response field outside the %0d-bit amb_func_rsp_t", RSP_W);
+      $finish;
+    end
+    if ($bits(dut.func_req) != N * REQ_W || $bits(dut.func_rsp) != N * RSP_W) begin
+      $display("RESET-X FAIL: netlist ports %0d and %0d bits, package %0d collars of %0d and %0d",
+               $bits(dut.func_req), $bits(dut.func_rsp), N, REQ_W, RSP_W);
+      $finish;
+    end
+  end
+
   // CONTROL OUTPUTS
+  localparam int OUT_TDO_EN = 0;
+  localparam int OUT_PREADY = 1;
+  localparam int OUT_PSLVERR = 2;
+  localparam int OUT_IRQ = 3;
+  localparam int OUT_FUSE_REQ_VALID = 4;
+  localparam int OUT_KEYON_DONE = 5;
+  localparam int OUT_KEYON_PASS = 6;
+  localparam int OUT_COLLAR = 7;  // rd_ready, wr_ready and rd_valid of collar c from 7 + 3c
+  localparam int OUTPUTS = OUT_COLLAR + 3 * N;
+
+  string names[OUTPUTS];
+  int unknown_edges[OUTPUTS];
+  int first_edge[OUTPUTS];
+  time first_time[OUTPUTS];
   int checks = 0;
   int unknown = 0;
+  int clk_edges = 0;
+  int tck_edges = 0;
   bit armed = 1'b0;
 
-  task automatic expect_known(input string name, input logic value);
+  initial begin
+    names[OUT_TDO_EN] = "tdo_en";
+    names[OUT_PREADY] = "pready";
+    names[OUT_PSLVERR] = "pslverr";
+    names[OUT_IRQ] = "irq";
+    names[OUT_FUSE_REQ_VALID] = "fuse_req_valid";
+    names[OUT_KEYON_DONE] = "keyon_done";
+    names[OUT_KEYON_PASS] = "keyon_pass";
+    for (int c = 0; c < N; c++) begin
+      names[OUT_COLLAR+3*c]   = $sformatf("func_rsp[%0d].rd_ready", c);
+      names[OUT_COLLAR+3*c+1] = $sformatf("func_rsp[%0d].wr_ready", c);
+      names[OUT_COLLAR+3*c+2] = $sformatf("func_rsp[%0d].rd_valid", c);
+    end
+  end
+
+  // Edges count from 1 on each clock (tck for tdo_en, clk for the rest)
+  task automatic expect_known(input int index, input int edge_number, input logic value);
     checks++;
     if ($isunknown(value)) begin
       unknown++;
-      if (unknown <= 10) $display("X-OUTPUT %s at %0t", name, $time);
+      if (unknown_edges[index] == 0) begin
+        first_edge[index] = edge_number;
+        first_time[index] = $time;
+      end
+      unknown_edges[index]++;
     end
   endtask
 
   always @(posedge clk) begin
     if (armed) begin
-      expect_known("pready", pready);
-      expect_known("pslverr", pslverr);
-      expect_known("irq", irq);
-      expect_known("fuse_req_valid", fuse_req_valid);
-      expect_known("keyon_done", keyon_done);
-      expect_known("keyon_pass", keyon_pass);
+      clk_edges++;
+      expect_known(OUT_PREADY, clk_edges, pready);
+      expect_known(OUT_PSLVERR, clk_edges, pslverr);
+      expect_known(OUT_IRQ, clk_edges, irq);
+      expect_known(OUT_FUSE_REQ_VALID, clk_edges, fuse_req_valid);
+      expect_known(OUT_KEYON_DONE, clk_edges, keyon_done);
+      expect_known(OUT_KEYON_PASS, clk_edges, keyon_pass);
       for (int c = 0; c < N; c++) begin
-        expect_known($sformatf("func_rsp[%0d].rd_ready", c), func_rsp[c*RSP_W+RSP_RD_READY]);
-        expect_known($sformatf("func_rsp[%0d].wr_ready", c), func_rsp[c*RSP_W+RSP_WR_READY]);
-        expect_known($sformatf("func_rsp[%0d].rd_valid", c), func_rsp[c*RSP_W+RSP_RD_VALID]);
+        expect_known(OUT_COLLAR + 3 * c, clk_edges, func_rsp[c*RSP_W+RSP_RD_READY]);
+        expect_known(OUT_COLLAR + 3 * c + 1, clk_edges, func_rsp[c*RSP_W+RSP_WR_READY]);
+        expect_known(OUT_COLLAR + 3 * c + 2, clk_edges, func_rsp[c*RSP_W+RSP_RD_VALID]);
       end
     end
   end
 
   always @(posedge tck) begin
-    if (armed) expect_known("tdo_en", tdo_en);
+    if (armed) begin
+      tck_edges++;
+      expect_known(OUT_TDO_EN, tck_edges, tdo_en);
+    end
   end
 
   // SEQUENCE
@@ -138,9 +198,22 @@ module tb_reset_x;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (RUN_CYCLES) @(negedge clk);
+    for (int i = 0; i < OUTPUTS; i++) begin
+      if (unknown_edges[i] != 0)
+        $display(
+            "X-OUTPUT %s at %0d edges from edge %0d (%0t ps)",
+            names[i],
+            unknown_edges[i],
+            first_edge[i],
+            first_time[i]
+        );
+    end
     if (checks == 0) $display("RESET-X FAIL: no checks");
     else if (unknown != 0) $display("RESET-X FAIL: %0d of %0d checks unknown", unknown, checks);
-    else $display("RESET-X PASS: %0d checks, every control output known", checks);
+    else
+      $display(
+          "RESET-X PASS: %0d checks on %0d outputs, every control output known", checks, OUTPUTS
+      );
     $finish;
   end
 

@@ -15,7 +15,8 @@ typedef enum {
   DEMAND_INSERTED,
   DEMAND_IN_QUEUE,  // ignored, already queued
   DEMAND_IN_SCRUB,  // ignored, the word being scrubbed
-  DEMAND_DROPPED
+  DEMAND_DROPPED,
+  DEMAND_DISABLED  // ignored, before the collar saw its enable rise
 } amb_demand_outcome_e;
 
 typedef struct {
@@ -52,6 +53,7 @@ class amb_scrub_queue_model;
   amb_scrub_kind_e previous;
   longint want;  // cycle the next read is wanted, -1 while unknown
   longint want_earliest;  // bound on an unknown want: the start, or the last scrub's end
+  longint rise;  // cycle the collar saw its enable rise, -1 while the test does not know it
 
   // The word being scrubbed
   bit scrubbing;
@@ -75,6 +77,7 @@ class amb_scrub_queue_model;
   int unsigned inserts;
   int unsigned dup_queued;
   int unsigned dup_scrubbing;
+  int unsigned before_rise;
   int unsigned alternations;  // patrol words chosen while a demand word waited
   int unsigned unresolved;  // choices that the port does not tell apart (see scrub_read)
   string mismatches[$];
@@ -100,6 +103,7 @@ class amb_scrub_queue_model;
     inserts = 0;
     dup_queued = 0;
     dup_scrubbing = 0;
+    before_rise = 0;
     alternations = 0;
     unresolved = 0;
     history.delete();
@@ -113,6 +117,7 @@ class amb_scrub_queue_model;
     any_scrub = 1'b0;
     previous = SCRUB_PATROL;
     want = -1;
+    rise = -1;
     scrubbing = 1'b0;
     current.ended = -1;
     pending_lanes = 0;
@@ -132,6 +137,14 @@ class amb_scrub_queue_model;
     clear_engine();
     clear_counts();
     want_earliest = at;
+  endfunction
+
+  // The cycle in which the collar sees its enable rise, where the test knows it. The first read
+  // is wanted rate + 1 cycles later, so the first word is chosen rate cycles after the rise. A
+  // response before the rise meets a disabled engine and is not queued.
+  function void enable_rise(longint at);
+    rise = at;
+    want = at + longint'(rate) + 1;
   endfunction
 
   // Once the collar has released the port the queue is emptied
@@ -164,24 +177,21 @@ class amb_scrub_queue_model;
   endfunction
 
   // Which word the engine should have chosen, given the queue at the start of the read's cycle.
-  // The choice falls in the cycle the read is wanted. A head queued in exactly that cycle (or,
-  // while that cycle is unknown, between the bound and the read) may or may not be seen, so
-  // either word is taken then.
+  // The choice falls in the cycle before the read is wanted and sees an address added in that
+  // cycle, so a head queued from the wanted cycle on waits for the next choice. While that cycle
+  // is unknown, a head queued from the bound on may or may not be seen, so either word is taken.
   function void expected_choice(output bit may_demand, output bit may_patrol);
-    longint lo;
-    longint hi;
     longint inserted;
     may_patrol = 1'b1;
     may_demand = 1'b0;
     if (queue_at_start.size() == 0 || (any_scrub && previous == SCRUB_DEMAND)) return;
     inserted = queue_at_start[0].inserted;
-    lo = want >= 0 ? want : want_earliest;
-    hi = want >= 0 ? want : cycle;
-    if (inserted < lo) begin
+    if (want >= 0) begin
+      may_demand = inserted < want;
+      may_patrol = !may_demand;
+    end else begin
       may_demand = 1'b1;
-      may_patrol = 1'b0;
-    end else if (inserted <= hi) begin
-      may_demand = 1'b1;
+      may_patrol = inserted >= want_earliest;
     end
   endfunction
 
@@ -290,6 +300,10 @@ class amb_scrub_queue_model;
   // A functional read's response with the corrected flag was presented this cycle
   function amb_demand_outcome_e response(int unsigned word);
     amb_demand_entry_t entry;
+    if (rise >= 0 && cycle < rise) begin
+      before_rise++;
+      return DEMAND_DISABLED;
+    end
     foreach (queue_at_start[k]) begin
       if (queue_at_start[k].word == word) begin
         dup_queued++;

@@ -229,6 +229,12 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
 
   // ONLINE_START in scrub mode on the collar alone, followed from the command on
   task automatic scrub_start(int unsigned rate, int unsigned threshold);
+    scrub_arm(rate, threshold);
+    online_start();
+  endtask
+
+  // Everything up to the command: the mode, rate and mask, and the watcher and models restarted
+  task automatic scrub_arm(int unsigned rate, int unsigned threshold);
     logic [63:0] which = '0;
     which[collar] = 1'b1;
     scrub_config(rate, threshold, which);
@@ -247,7 +253,6 @@ class amb_scrub_demand_base extends amb_scrub_test_base;
     contents.start(main, spare_array(collar));
     queue_model.start(longint'(env.vif.cycle), rate);
     watching = 1'b1;
-    online_start();
   endtask
 
   // ONLINE_STOP; once released, the queue empties and the window counts must be the model's
@@ -660,6 +665,276 @@ class amb_test_scrub_stuck_loop extends amb_scrub_demand_base;
   endtask
 endclass
 
+// A CORRECTED READ AROUND THE START
+// Every word is written and one stored bit of a word far up the collar inverted. ONLINE_START is
+// issued with no idle cycles in a cycle chosen ahead, and a read of the word is placed so that its
+// corrected response returns from a few cycles before the collar sees its enable rise to a few
+// cycles after the engine chooses its first word, at rate 0 and a slower rate. The link delay of
+// the enable is the build's, so a start without the read first gives, per rate, the cycle of the
+// first scrub read, and the rise is rate + 1 cycles before it. A response before the rise is not
+// queued, and the patrol scrubs words 0 to depth - 1. One from the rise through the choice cycle
+// makes the word the first scrub, a demand scrub, followed by patrol words 0 to depth - 1. A later
+// one lets patrol word 0 go first, then the demand word, then words 1 to depth - 1. ONLINE_STATE
+// must show the pass from the end of the scrub of word depth - 1 and not before, and after each
+// start SCRUB_DEMANDS, SCRUB_WRITEBACKS and every stored word are checked.
+class amb_test_scrub_start_demand extends amb_scrub_demand_base;
+  localparam int unsigned PASS_SLACK = 16;  // cycles for the pass count to reach the window
+  localparam int unsigned LEAD = 16;  // cycles from arming to the command
+  localparam int unsigned SHORT = 8;  // scrubs followed where the whole pass is not
+
+  longint unsigned command_done;  // APB access of ONLINE_START after the chosen cycle
+  longint unsigned command_at;  // that access at the last start
+  longint unsigned first_read[int unsigned];  // first scrub read after the chosen cycle, by rate
+
+  typedef struct {
+    longint unsigned issued;
+    longint unsigned done;
+    int unsigned passes;
+  } amb_pass_read_t;
+
+  // ONLINE_START with no idle cycles ahead of it, its setup phase in the cycle after the given one
+  task automatic start_in(longint unsigned at, string what);
+    logic [31:0] value;
+    while (env.vif.cycle < at) next_cycle();
+    check(env.vif.cycle == at, $sformatf("%s: ONLINE_START for cycle %0d issued in cycle %0d", what,
+                                         at, env.vif.cycle));
+    env.apb.write(REG_CMD, 32'(CMD_ONLINE_START), last_err, 4'hF, 0);
+    command_at = env.apb.last_access_cycle;
+    check(!last_err, $sformatf("%s: ONLINE_START rejected", what));
+    start_cycle = env.vif.cycle;
+    reg_read(REG_STATUS, value);
+    check(value[ST_ONLINE_ACTIVE], $sformatf("%s: STATUS 0x%08h after ONLINE_START", what, value));
+  endtask
+
+  // A start without functional reads: the cycle of the first scrub read, which must be patrol word
+  // 0, and of the command's completion
+  task automatic measure(int unsigned rate);
+    longint unsigned at;
+    string what = $sformatf("collar %0d rate %0d, start without reads", collar, rate);
+    scrub_arm(rate, 4);
+    at = env.vif.cycle + LEAD;
+    start_in(at, what);
+    wait_until_scrubs(2, 200 + 4 * (rate + read_lat + 2), what);
+    if (queue_model.history.size() == 0) begin
+      scrub_stop(what);
+      return;
+    end
+    first_read[rate] = queue_model.history[0].read - at;
+    if (first_read.size() == 1) command_done = command_at - at;
+    check(command_at - at == command_done, $sformatf(
+          "%s: ONLINE_START completed %0d cycles after its cycle, %0d at the first rate", what,
+          command_at - at, command_done));
+    check(queue_model.history[0].word == 0 && queue_model.history[0].kind == SCRUB_PATROL,
+          $sformatf("%s: first scrub of word %0d", what, queue_model.history[0].word));
+    info($sformatf("%s: command done after %0d cycles, first scrub read after %0d", what,
+                   command_done, first_read[rate]));
+    scrub_stop(what);
+  endtask
+
+  // The scrubs of the first pass as the specification orders them
+  function void expected_pass(int unsigned target, int place, output int unsigned word[$],
+                              output amb_scrub_kind_e kind[$]);
+    word.delete();
+    kind.delete();
+    for (int unsigned w = 0; w < shape.words; w++) begin
+      word.push_back(w);
+      kind.push_back(SCRUB_PATROL);
+    end
+    if (place < 0) return;
+    word.insert(place, target);
+    kind.insert(place, SCRUB_DEMAND);
+  endfunction
+
+  // One start with the read's response offset cycles after the choice of the first word, followed
+  // through the first pass or for the first few scrubs
+  task automatic one_start(int unsigned rate, int offset, int unsigned target, bit whole);
+    longint unsigned at;
+    longint unsigned first;
+    longint unsigned choice;
+    longint unsigned rise;
+    longint unsigned response;
+    longint unsigned accept;
+    longint unsigned pass_end;
+    longint unsigned limit;
+    int place;
+    int unsigned want_word[$];
+    amb_scrub_kind_e want_kind[$];
+    int unsigned list[$];
+    amb_pass_read_t reads[$];
+    amb_pass_read_t r;
+    amb_word_t clean;
+    amb_word_t mask = (amb_word_t'(1) << stored_w()) - 1;
+    int unsigned count;
+    logic [31:0] value;
+    string report;
+    string what;
+    string when;
+
+    // The word clean, then one bit inverted
+    clean = main.cells[phys(target)] & mask;
+    check(!amb_ecc_code::decode(shape, clean).corrected, $sformatf(
+          "collar %0d: word %0d not clean before the start", collar, target));
+    scrub_arm(rate, 4);
+    responses = 0;
+    flip_bits(target);
+    contents.start(main, spare_array(collar));
+    at = env.vif.cycle + LEAD;
+    first = at + first_read[rate];
+    choice = first - 1;
+    rise = choice - rate;
+    response = longint'(choice) + offset;
+    accept = response - drv.lat;
+    if (response < rise) begin
+      place = -1;
+      when = "before the rise";
+    end else if (response <= choice) begin
+      place = 0;
+      when = "from the rise to the choice";
+    end else begin
+      place = 1;
+      when = "after the choice";
+    end
+    what = $sformatf("collar %0d rate %0d, response %0d cycles after the choice (%s)", collar, rate,
+                     offset, when);
+    expected_pass(target, place, want_word, want_kind);
+    queue_model.enable_rise(longint'(rise));
+
+    list.push_back(target);
+    fork
+      reads_at(list, accept);
+    join_none
+    start_in(at, what);
+    check(command_at - at == command_done, $sformatf(
+          "%s: ONLINE_START completed %0d cycles after its cycle, %0d without the read", what,
+          command_at - at, command_done));
+
+    // ONLINE_STATE read after read until the pass has ended and the count has had time to arrive
+    limit = env.vif.cycle + (whole ? 2 * queue_model.pass_time() + 2000 : 0);
+    pass_end = 0;
+    if (!whole) wait_until_scrubs(SHORT, 200 + SHORT * 2 * (read_lat + 2 + rate), what);
+    while (whole) begin
+      if (queue_model.pass_ends.size() != 0) begin
+        pass_end = longint'(queue_model.pass_ends[0]);
+        if (env.vif.cycle > pass_end + PASS_SLACK) break;
+      end
+      if (env.vif.cycle > limit) break;
+      r.issued = env.vif.cycle;
+      reg_read(window(collar, 40), value);
+      r.done = env.apb.last_access_cycle;
+      r.passes = value[31:16];
+      reads.push_back(r);
+    end
+    r.issued = env.vif.cycle;
+    reg_read(window(collar, 40), value);
+    r.done = env.apb.last_access_cycle;
+    r.passes = value[31:16];
+    if (whole) begin
+      check(queue_model.pass_ends.size() != 0, $sformatf("%s: no pass ended in %0d cycles", what,
+                                                         2 * queue_model.pass_time() + 2000));
+      if (queue_model.pass_ends.size() == 0) begin
+        scrub_stop(what);
+        return;
+      end
+    end else begin
+      check(queue_model.passes == 0 && r.passes == 0, $sformatf(
+            "%s: %0d passes in the window and %0d in the model after %0d scrubs", what, r.passes,
+            queue_model.passes, queue_model.history.size()));
+    end
+
+    // The read and its response
+    check(read_in(accept), $sformatf("%s: the read was not accepted in cycle %0d", what, accept));
+    check(responses != 0 && queue_model.inserts + queue_model.before_rise == 1, $sformatf(
+          "%s: %0d responses queued and %0d before the rise, one corrected response expected",
+          what, queue_model.inserts, queue_model.before_rise));
+    check(queue_model.inserts == (place >= 0 ? 1 : 0), $sformatf(
+          "%s: %0d addresses queued, %0d expected", what, queue_model.inserts, place >= 0));
+
+    // Every scrub of the pass or the first few, and the pass ending with word depth - 1
+    count = whole ? want_word.size() : SHORT;
+    check(queue_model.history.size() >= count, $sformatf(
+          "%s: %0d word scrubs by the end of the pass, %0d expected", what,
+          queue_model.history.size(), count));
+    for (int unsigned k = 0; k < count; k++) begin
+      amb_scrub_word_t s;
+      if (k >= queue_model.history.size()) break;
+      s = queue_model.history[k];
+      if (s.word == want_word[k] && s.kind == want_kind[k]) continue;
+      error($sformatf("%s: scrub %0d of word %0d (%s) in cycle %0d, expected word %0d (%s)", what,
+                      k, s.word, s.kind.name(), s.read, want_word[k], want_kind[k].name()));
+      break;
+    end
+    if (whole)
+      check(queue_model.history.size() >= count &&
+            queue_model.history[count-1].ended == longint'(pass_end), $sformatf(
+            "%s: the first pass ended in cycle %0d, not with scrub %0d of the pass", what,
+            pass_end, count - 1));
+    begin
+      longint unsigned started = first + (accept == first ? 1 : 0);
+      check(queue_model.history[0].read == longint'(started), $sformatf(
+            "%s: first scrub read in cycle %0d, %0d expected", what, queue_model.history[0].read,
+            started));
+    end
+
+    // The pass count in the window: none before the scrub of word depth - 1 that ends the pass,
+    // one after it
+    if (whole) begin
+      longint unsigned ends = queue_model.history.size() >= count ?
+          longint'(queue_model.history[count-1].ended) : env.vif.cycle;
+      reads.push_back(r);
+      foreach (reads[k]) begin
+        if (reads[k].done < ends)
+          check(reads[k].passes == 0, $sformatf(
+                "%s: ONLINE_STATE read in cycles %0d to %0d shows %0d passes, before scrub %0d",
+                what, reads[k].issued, reads[k].done, reads[k].passes, count - 1));
+        else if (reads[k].issued > ends + PASS_SLACK)
+          check(reads[k].passes == 1, $sformatf(
+                "%s: ONLINE_STATE read in cycles %0d to %0d shows %0d passes, one ended in cycle %0d",
+                what, reads[k].issued, reads[k].done, reads[k].passes, ends));
+      end
+    end
+
+    // The word corrected once, by its demand scrub or by the patrol
+    if (whole || place >= 0) expect_stored(target, clean, what);
+    scrub_stop(what);
+    check(queue_model.demands == (place >= 0 ? 1 : 0) &&
+          queue_model.writebacks == (whole || place >= 0 ? 1 : 0), $sformatf(
+          "%s: %0d demand scrubs and %0d write-backs, %0d and %0d expected", what,
+          queue_model.demands, queue_model.writebacks, place >= 0, whole || place >= 0));
+    check(contents.compare(main, spare_array(collar), report) == 0, $sformatf(
+          "%s: stored words differ from the model:%s", what, report));
+
+    // A word the patrol has not reached yet is put back for the next start
+    if (!whole && place < 0)
+      main.cells[phys(target)] = (main.cells[phys(target)] & ~mask) | clean;
+  endtask
+
+  virtual task run();
+    int unsigned rates[$];
+    int unsigned target;
+    use_collar(pick_collar(7, 0));
+    rates.push_back(0);
+    rates.push_back(build == 6 ? 3 : 1);
+    target = shape.words * 857 / 1024;
+
+    // Every word written
+    for (int unsigned w = 0; w < shape.words; w++)
+      drv.push_write(w, {$urandom, $urandom, $urandom, $urandom, $urandom});
+    drv.wait_idle(4 * shape.words);
+    contents.start(main, spare_array(collar));
+
+    foreach (rates[k]) measure(rates[k]);
+    if (first_read.size() != rates.size()) return;
+    check(first_read[rates[1]] - first_read[rates[0]] == rates[1] - rates[0], $sformatf(
+          "collar %0d: first scrub read %0d cycles after the command at rate %0d, %0d at rate %0d",
+          collar, first_read[rates[0]], rates[0], first_read[rates[1]], rates[1]));
+
+    // The whole pass from the cycle before the rise to the cycle after the choice
+    foreach (rates[k])
+      for (int offset = -int'(rates[k]) - 3; offset <= int'(drv.lat) + 1; offset++)
+        one_start(rates[k], offset, target, offset >= -int'(rates[k]) - 1 && offset <= 1);
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_scrub_demand_test_create(string name);
   case (name)
@@ -677,6 +952,10 @@ function automatic amb_test_base amb_scrub_demand_test_create(string name);
     end
     "scrub_stuck_loop": begin
       amb_test_scrub_stuck_loop test = new();
+      return test;
+    end
+    "scrub_start_demand": begin
+      amb_test_scrub_start_demand test = new();
       return test;
     end
     default: return null;

@@ -159,8 +159,9 @@ module amb_tap_bridge
         end
         LINK_REQUEST: begin
           // The response is stable from before ack rises until req falls, so it is taken as is. A
-          // core reset ends that guarantee while the synchronizer still carries ack, so nothing is
-          // taken until the core is out of reset, and the request is then answered lost.
+          // core reset ends that guarantee while the synchronizer still carries ack. core_live
+          // falls at the first edge after the reset, so from the second edge nothing is taken
+          // until the core is out of reset, and the request is then answered lost.
           if (ack_tck && core_live) begin
             req <= 1'b0;
             held <= 1'b1;

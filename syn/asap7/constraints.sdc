@@ -54,16 +54,24 @@ if {$has_tap} {
 }
 
 # EXCEPTIONS
-# Every TCK flop resets straight from trst_n. TMS is held high around the release, so on the first
-# TCK edge the controller stays in Test-Logic-Reset and no flop but a synchronizer stage can leave
-# its reset value. Recovery to that edge therefore does not matter.
+# trst_n resets every TCK flop straight, except the bridge's TCK synchronizer of the core reset and
+# its owed record (owed and update_start), which reset from the core reset, and the access
+# payload, which has no reset. TMS is held high around the release, so on the first TCK edge the
+# controller stays in Test-Logic-Reset. Only the synchronizer stages, the bridge's warm-up chain
+# (tap_warm) and its core_live can leave their reset value on that edge, and a release too late
+# for it only delays each of them by one edge. Recovery to that edge therefore does not matter.
 if {$has_tap} {
   set_false_path -from [get_ports trst_n]
 }
 
-# rst_n reaches only the reset synchronizers, whose later stages load their own reset value on the
-# release edge, so only the first stage can go metastable and the chain resolves it. A collar unit
-# has no synchronizer: its rst_n is the hub's synchronized core reset and is timed like any input.
+# rst_n reaches only the reset pins of the core reset synchronizer, whose later stages load their
+# own reset value on the release edge, so only the first stage can go metastable and the chain
+# resolves it. Through that synchronizer it resets the core and the bridge's TCK synchronizer of
+# the core reset, whose output the bridge's core_live samples as data. A falling rst_n therefore
+# reaches the D pin of core_live at any time, as it reaches the first stage of a data
+# synchronizer, and that path is false too. The release reaches core_live from a TCK flop and is
+# timed. A collar unit has no synchronizer: its rst_n is the hub's synchronized core reset and is
+# timed like any input.
 if {[llength [get_pins -hierarchical -quiet *u_rst_sync.stage*/D]] > 0} {
   set_false_path -from [get_ports rst_n]
 }

@@ -2352,7 +2352,8 @@ module tb_access
   endtask
 
   // Core reset while the core's answer crosses into TCK: reset 1 ns after the TCK edge at which
-  // the acknowledge reached the first synchronizer stage, or one or two edges later
+  // the acknowledge reached the first synchronizer stage, or one or two edges later. From one
+  // edge later the answer reaches the take at the first edge after the reset and is kept.
   task automatic answer_crossing_reset(input int later_edges, input logic write);
     logic [63:0] value;
     int edges;
@@ -2371,7 +2372,7 @@ module tb_access
     tap_idle(3);
     rst_n = 1'b1;
     poll_answer(value);
-    if (later_edges < 2) begin
+    if (later_edges < 1) begin
       check(value[CapReady] && value[CapLost] && !value[CapError] && value[CapRdata+:32] == '0,
             $sformatf(
             "reset %0d edges after the answer reached TCK: capture %h rdata %h, expected lost",

@@ -227,11 +227,14 @@ after a core reset alone:
 * The TAP controller, its IR, the access network with its configuration and any scan in
   progress are not affected. A TAP register access whose request was at the core is answered as
   lost when the core leaves reset, and the capture then shows ready 1, lost 1, error 0 and rdata 0.
-  This includes an access whose answer was on its way to the TAP side when the reset came, because
-  the TAP side takes no answer from the moment the core reset is asserted until the second rising
-  edge of TCK after the core leaves reset. An answer that the TAP side already holds is kept and
-  captured as usual: the result of a performed access with lost 0, or the lost answer of an earlier
-  core reset with lost 1. The bit that the STATUS TDR captures in bit 31 and every collar's result
+  This includes an access whose answer was on its way to the TAP side when the reset came, unless
+  the TAP side took it by the first rising edge of TCK that comes at least half a TCK period after
+  ``rst_n`` falls. From the next rising edge on, the TAP side takes no answer before the fourth
+  rising edge of TCK after the core leaves reset. An answer taken by that first edge, like an
+  answer that the TAP side already holds, is kept and captured as usual: the result of a performed
+  access with lost 0, or the lost answer of an earlier core reset with lost 1. ``rst_n`` must stay
+  low for at least one TCK period. After a shorter core reset the core can answer the request as
+  lost while the TAP side takes the performed answer, and that capture can mix the two. The bit that the STATUS TDR captures in bit 31 and every collar's result
   go to 0 when ``rst_n`` falls, and captures show them as any other change (see `STATUS and collar
   results`_).
 * After the core leaves reset the fuse load runs (see `Power-up load`_), and the key-on strap is
@@ -1610,6 +1613,8 @@ Functional write to the word being scrubbed                     Written to the m
 1R1W functional write in the cycle of the scrub read            As above. The scrub read returns the value before the write.
 Functional write with a write-back pending, last lane           Write-back dropped, the word scrub ends in the write's cycle.
 Functional read of the word being scrubbed                      Reads the macro and is decoded as usual.
+Corrected read returning before the collar sees its enable      Not queued.
+Corrected read returning as the collar sees its enable rise     Queued into the queue that the start empties. At rate 0 the first word choice falls in that cycle and takes it as a demand scrub, and the patrol then begins at word 0.
 Corrected read returning while its word is being scrubbed       Not queued.
 Corrected read returning after its word's scrub ended           Queued, and the word is scrubbed again.
 Corrected read of an address already queued                     Not queued again, not counted as dropped.
@@ -2060,7 +2065,8 @@ Demand scrub
 
 Each ECC collar has a demand queue of four logical word addresses. In the cycle in which a
 functional read's response with the corrected flag is presented on ``func_rsp``, on a collar whose
-online engine is enabled in scrub mode, the read's address is handled as follows.
+online engine is enabled in scrub mode (from the cycle in which the collar sees its enable rise
+until its enable falls), the read's address is handled as follows.
 
 * It is ignored if it equals an address in the queue at the start of that cycle, or the word being
   scrubbed in that cycle.

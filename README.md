@@ -188,7 +188,8 @@ The flow repairs hold to a 30 ps margin (`HOLD_SLACK_MARGIN`). Repaired to zero 
 parasitics, the hub's register-file write-data pins (50 ps library hold, late clock pins on a long
 macro clock net) stayed within a picosecond of zero and went negative after extraction. With the
 margin they signed off at +6.9 ps at BC on the release sources and +15.7 ps on the scrubbing
-sources. With the access network the same pins fail hold after extraction (see the known issues).
+sources. One layout with the access network failed hold there by 137.8 ps at BC after extraction,
+and the layout of the present hub signed off with hold +8.1 ps at BC and +64.5 ps at WC.
 
 In build 5 the collars wrap the flow's ASAP7 macros. Collar 0 (256x32, two spare rows and columns)
 uses 34-bit fakeram7_256x34 words for its 32 data bits and 2 spare IOs, and a fakeram_32x46 for
@@ -288,23 +289,21 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 0 (SP, two spare rows and columns, fakeram7_256x34 and fakeram_32x46), with scrubbing sources (no ECC, scrub signals tied off) | 28,874 cells and 4,515 um2 after synthesis. 34,960 nets, every one routed, 0 router DRC violations. Setup +464.9 ps (WC) and +1,030.5 ps (BC), hold +61.6 ps (WC) and +26.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,673 s at 3 cores, with 10.8 GB at most. The first attempt on these sources was stopped by the machine's out-of-memory killer in detailed routing after about 3,600 s, while other builds ran beside it | `make pnr PNR_UNITS=collar0` |
 | Collar 1 (1R1W, word repair, fakeregfile_64x64), with scrubbing sources (no ECC) | 27,549 cells and 4,279 um2 after synthesis. 35,015 nets, every one routed, 0 router DRC violations. Setup +507.5 ps (WC) and +1,032.5 ps (BC), hold +64.1 ps (WC) and +28.4 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,695 s at 3 cores, with 10.7 GB at most | `make pnr PNR_UNITS=collar1` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8), with scrubbing sources | 17,527 cells and 2,688 um2 after synthesis. 21,476 nets, every one routed, 0 router DRC violations. Setup +816.3 ps (WC) and +1,215.6 ps (BC), hold +63.5 ps (WC) and +28.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 2,514 s at 3 cores, with 7.1 GB at most | `make pnr PNR_UNITS=collar2` |
-| Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22), with scrubbing | 17,764 cells and 2,679 um2 after synthesis. 22,592 nets, every one routed, 0 router DRC violations. Setup +852.1 ps (WC) and +1,260.4 ps (BC), hold +58.5 ps (WC) and +25.7 ps (BC). 781 ports, each with a minimum and a maximum delay. 1,731 s, with 7.4 GB at most | `make pnr PNR_UNITS=collar3` |
-| Hub, with the FIFO's fakeregfile_64x64 macros, on the scrubbing sources before the access network | 48,612 cells and 7,401 um2 after synthesis. 62,365 nets, every one routed, 0 router DRC violations. Setup +304.7 ps (WC) and +651.5 ps (BC), hold +64.0 ps (WC) and +15.7 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 8,661 s at 3 cores, with 17.2 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
-| Hub with the access network | 49,630 cells and 7,561 um2 after synthesis. 63,122 nets, every one routed, 0 router DRC violations. Setup +263.1 ps (WC) and +590.8 ps (BC). Hold fails: -10.1 ps (WC, 17 endpoints) and -137.8 ps (BC, 156 endpoints), the worst at the write-data inputs of a FIFO register-file macro whose clock pin arrives 195 ps after the launching flop's. 1,921 ports, each with a minimum and a maximum delay. 8,795 s at 3 cores, with 18.1 GB at most. The third attempt on these sources; the first two were stopped from outside the flow | `make pnr PNR_UNITS=hub` |
-| Layout netlist, `amb_pnr_top`, with the access network | 136,316 cells, 21,052 um2 after synthesis (134,714 and 20,838 before the network) | `make gates` |
-| Reset from X, Icarus, with the access network | 6,196 checks, every control output known from the first clock edge, and the read and write enables of all 9 macros (the four collars' and the FIFO's four) known at 410 edges each | `make gates` |
-| `march_faults` on the netlist, Verilator, with the access network | passed, 65 checks, 6,328 cycles (14 min 7 s for the whole of `make gates` at `JOBS=2`) | `make gates` |
+| Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22), present sources | 17,783 cells and 2,679 um2 after synthesis. 22,682 nets, every one routed, 0 router DRC violations. Setup +794.4 ps (WC) and +1,233.5 ps (BC), hold +60.8 ps (WC) and +27.2 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,072 s at 3 cores beside the hub's layout, with 7.1 GB at most | `make pnr PNR_UNITS=collar3` |
+| Hub, with the FIFO's fakeregfile_64x64 macros, present sources | 49,527 cells and 7,541 um2 after synthesis. 62,890 nets, every one routed, 0 router DRC violations. Setup +211.5 ps (WC) and +648.0 ps (BC), hold +64.5 ps (WC) and +8.1 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 9,623 s at 4 cores, with 18.6 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
+| Layout netlist, `amb_pnr_top`, present sources | 136,330 cells, 21,055 um2 after synthesis | `make gates` |
+| Reset from X, Icarus, present sources | 7,426 checks on 19 outputs (`tdo_en`, `pready`, `pslverr`, `irq`, `fuse_req_valid`, `keyon_done`, `keyon_pass`, and `rd_ready`, `wr_ready` and `rd_valid` of each of the four collars), every one known from the first clock edge, and the read and write enables of all 9 macros (the four collars' five and the FIFO's four) known at 410 edges each | `make gates` |
+| `march_faults` on the netlist, Verilator, present sources | passed, 65 checks, 6,328 cycles (17 min 34 s and 1,263 CPU seconds for the whole of `make gates` at `JOBS=2`, beside a layout run) | `make gates` |
 
 ## Known issues
 
 `dv/known_issues.txt` lists every failing test, missed or unmeasured target, check not run and
 weakness of the design, with its reason. No test fails. In short:
 
-- `make pnr` passes on collars 0 to 3 from the present sources (the access network does not
-  change the collars). The hub's layout with the access network routes cleanly and meets setup,
-  and fails hold by 137.8 ps at BC and 10.1 ps at WC at the write-data inputs of the failure
-  FIFO's register-file macros, whose clock pins arrive late. The hub passed on the scrubbing
-  sources.
+- `make pnr` passes on the hub and collar 3 from the present sources. Collars 0 to 2 were laid
+  out on the scrubbing sources, and the collar RTL changed since then only in scrub logic that
+  their shapes without ECC tie off. The hub's hold slack at BC is +8.1 ps at the present layout, after
+  one layout with the access network that failed hold at the FIFO's register-file macros.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
 - The scrub data proofs are bounded at depth 10 with each lane's data all zeros or all ones, and
@@ -318,7 +317,9 @@ weakness of the design, with its reason. No test fails. In short:
 - Fuse programming that stops with error 3 at 1,022 records is never run, and a core reset during
   programming is tested only before the header. A fuse array that answered across a core reset
   (which the specification forbids) would leave the power-up load waiting.
-- System rules of the specification: `trst_n` low at power-up, the online test stopped before a
+- System rules of the specification: `trst_n` low at power-up, `rst_n` low for at least one TCK
+  period (after a shorter core reset a TAP capture can mix a performed and a lost answer), the
+  online test stopped before a
   core reset that must keep memory contents (a reset in a hold window can leave that word
   inverted), and a host that never polls REG_ACCESS across its own TAP reset or resets of both
   domains (it has no busy bit).

@@ -23,6 +23,7 @@ package amb_tests_pkg;
   `include "scrub_tests.svh"
   `include "scrub_race_tests.svh"
   `include "scrub_demand_tests.svh"
+  `include "scrub_steal_tests.svh"
   `include "network_tests.svh"
 `endif
 

@@ -1930,8 +1930,10 @@ Port sharing
 ~~~~~~~~~~~~
 
 The engine takes idle cycles first. When an access of the engine has been blocked by functional
-traffic for the steal threshold in cycles, it takes the port while a functional request waits. A
-steal closes the port to functional traffic for one cycle, a run of steals lasts at most two
+traffic for the steal threshold in cycles, it takes the port while a functional request waits. The
+blocked count belongs to one access and starts at 0 in the first cycle in which that access is
+wanted, so a write-back that a functional write drops passes none of its blocked cycles to the
+next scrub read. A steal closes the port to functional traffic for one cycle, a run of steals lasts at most two
 cycles, and a new run starts only when no functional access is left waiting from the last one, so a
 functional access presented in cycle ``t`` is accepted no later than cycle ``t + 2``. No functional
 access is accepted in a cycle in which the engine uses that port. No functional data is corrupted.

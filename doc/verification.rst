@@ -216,6 +216,8 @@ Test                                             What it checks
 ``scrub_demand_dups`` (builds 0, 6)              reads of a queued word and of the word being scrubbed not queued, reads returning after the scrub queued again, demand counts exact (DR-28)
 ``scrub_demand_drops`` (builds 0, 6)             a full queue's drops counted, FIFO order, demand and patrol alternating, queue emptied by a stop
 ``scrub_stuck_loop`` (builds 0, 6)               a stuck cell read every other cycle: every pass within twice the pass time plus one cycle per functional read (DR-23)
+``scrub_start_demand`` (builds 0, 6)             a corrected read returning from before the enable rise to after the first choice of a start, rates 0 and above: demand word first only from the rise through the choice, patrol from word 0, pass count exactly after word ``depth - 1``
+``scrub_steal_wait`` (builds 0, 6)               a functional write that drops the write-back in its slot, after a held cycle or in flight, and a partial write, each followed by far reads and writes, at rate 0 with thresholds 0, 1 and 2 and at rate 1: every acceptance and engine access against the steal rules, on SP collars against a port model
 ``cover_commands``                               every command from the TAP taken and rejected, TAP ABORT, APB commands at every offset around a TAP one, W1C during drops
 ``cover_orders``                                 every order up and down, complement row-fast and column-fast, raw and repaired, every collar
 ``cover_analysis``                               scattered faults that fill the fault table (ESP and RM), and more bad rows than spare rows (RM)

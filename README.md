@@ -134,7 +134,7 @@ run. Tests listed in `dv/known_issues.txt` run and report KNOWN without failing 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` with DFG on and off, and slang, on builds 0 to 6 |
-| `make elab` | Yosys on builds 0 to 6: no latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys on builds 0 to 6: no latch, combinational loop, undriven or multiply driven net; on the hub of builds 0 and 5, the TCK domain's copy of the core reset drives only reset pins and the data input of one flop, and `trst_n` only reset pins |
 | `make test` | one testbench binary per build, the untagged lines of `dv/tests/cases/*.list`, the unit benches of `dv/unit/` |
 | `make coverage` | line, branch and cover point coverage of build 0's RTL against 90% and every bin |
 | `make formal` | SymbiYosys proofs and their SVA twins in Verilator, `FORMAL_JOBS` (else `JOBS`) at a time, longest first |

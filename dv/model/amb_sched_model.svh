@@ -44,7 +44,7 @@ class amb_sched_model;
     credit_cycles = 2 * stages + 1;
     retire_cycles = stages + 1;
     restart_cycles = 3;
-    end_cycles = 2;
+    end_cycles = 3;
     collar_start = 4;
     elem_gap = 0;
     drain_extra = 4;

@@ -1103,6 +1103,476 @@ class amb_test_sched_dr11 extends amb_sched_test_base;
   endtask
 endclass
 
+// RUN END
+// A run ends in one cycle E. DONE, PASS, INT_DONE, INT_FAIL, KEYON_DONE, KEYON_PASS and the
+// key-on pins read their new values from E, BUSY and KEYON_ACTIVE read 0 from E, and a command
+// in E is still rejected. irq is a flop on INT_STATUS, so with INT_ENABLE = DONE it is first high
+// in E + 1, which gives E. BUSY reads 1 from the cycle after the accept cycle A, so RUN_CYCLES
+// and KEYON_CYCLES are E - A - 1. A cycle holds the levels that follow its rising edge, and an
+// APB transfer, a command included, is in the cycle in which PENABLE and PREADY are high.
+class amb_run_end_test_base extends amb_sched_test_base;
+  typedef struct {
+    longint setup;
+    longint done;
+    logic [31:0] value;
+  } amb_poll_t;
+
+  // Pin rises, by cycle
+  longint irq_rises[$];
+  longint keyon_done_rises[$];
+  longint keyon_pass_rises[$];
+  logic keyon_done_pin;
+  logic keyon_pass_pin;
+  bit watching = 1'b0;
+
+  // Expected key-on results
+  bit keyon_done_bit = 1'b0;
+  bit keyon_pass_bit = 1'b0;
+
+  // Accept cycle to end cycle, per command, from the last poll trial
+  longint span[int];
+
+  // Offsets from the end cycle at which some read or command completed
+  bit read_seen[int];
+  bit cmd_seen[int];
+
+  // Earliest setup of a read showing BUSY 0, DONE 1 or the group's final state (GROUP_STATUS),
+  // from the end cycle
+  longint first_idle_read = 1000;
+  longint first_done_read = 1000;
+  longint first_final_read = 1000;
+
+  // PINS
+  task automatic watch_pins();
+    if (watching) return;
+    watching = 1'b1;
+    fork
+      begin
+        logic irq_q = 1'b0;
+        logic done_q = 1'b0;
+        logic pass_q = 1'b0;
+        forever begin
+          @(negedge env.vif.clk);
+          if (env.vif.irq === 1'b1 && irq_q !== 1'b1) irq_rises.push_back(longint'(env.vif.cycle));
+          if (env.vif.keyon_done === 1'b1 && done_q !== 1'b1)
+            keyon_done_rises.push_back(longint'(env.vif.cycle));
+          if (env.vif.keyon_pass === 1'b1 && pass_q !== 1'b1)
+            keyon_pass_rises.push_back(longint'(env.vif.cycle));
+          irq_q = env.vif.irq;
+          done_q = env.vif.keyon_done;
+          pass_q = env.vif.keyon_pass;
+          keyon_done_pin = env.vif.keyon_done;
+          keyon_pass_pin = env.vif.keyon_pass;
+        end
+      end
+    join_none
+  endtask
+
+  // First rise after cycle since, -1 for none
+  function longint irq_after(longint since);
+    foreach (irq_rises[k]) if (irq_rises[k] > since) return irq_rises[k];
+    return -1;
+  endfunction
+
+  function longint keyon_done_after(longint since);
+    foreach (keyon_done_rises[k]) if (keyon_done_rises[k] > since) return keyon_done_rises[k];
+    return -1;
+  endfunction
+
+  function longint keyon_pass_after(longint since);
+    foreach (keyon_pass_rises[k]) if (keyon_pass_rises[k] > since) return keyon_pass_rises[k];
+    return -1;
+  endfunction
+
+  task automatic wait_cycle(longint at);
+    while (longint'(env.vif.cycle) < at) @(negedge env.vif.clk);
+  endtask
+
+  // End cycle of the test accepted in cycle since, one ahead of the irq rise
+  task automatic wait_end(longint since, longint max_cycles, output longint end_cycle);
+    while (irq_after(since) < 0 && longint'(env.vif.cycle) < since + max_cycles) wait_clk(1);
+    end_cycle = irq_after(since);
+    if (end_cycle < 0) error($sformatf("irq did not rise within %0d cycles", max_cycles));
+    else end_cycle--;
+  endtask
+
+  // CONFIGURATION
+  // A RUN takes the group of the shallowest collar alone, with March C- in repaired and
+  // production mode
+  function int unsigned small_group();
+    int unsigned c_min = 0;
+    for (int unsigned c = 1; c < nc; c++)
+      if (cfg.shape[c].words < cfg.shape[c_min].words) c_min = c;
+    return int'(cfg.shape[c_min].group);
+  endfunction
+
+  // Key-on tests short enough to repeat
+  function bit short_keyon();
+    amb_sched_model sched = new(cfg);
+    return sched.keyon_cycles() < 5000;
+  endfunction
+
+  task automatic setup(bit core_reset);
+    default_config();
+    for (int unsigned g = 0; g < ng; g++) enable[g] = g == small_group();
+    if (core_reset) begin
+      env.core_reset(5);
+      wait_clk(30);
+      keyon_done_bit = 1'b0;
+      keyon_pass_bit = 1'b0;
+    end
+    write_config();
+    reg_write_ok(REG_INT_ENABLE, 32'(1) << INT_DONE);
+    reg_write_ok(REG_INT_STATUS, 32'hFF);
+    reg_write_ok(REG_ERR_STATUS, 32'hF);
+    watch_pins();
+  endtask
+
+  function string cmd_text(amb_cmd_e cmd);
+    return cmd == CMD_KEYON ? "KEYON" : "RUN";
+  endfunction
+
+  // STATUS bits 5:0 while the test of cmd runs and after it has ended. An accepted KEYON clears
+  // the key-on results.
+  function logic [5:0] busy_word(amb_cmd_e cmd);
+    logic [5:0] word = '0;
+    word[ST_BUSY] = 1'b1;
+    word[ST_KEYON_ACTIVE] = cmd == CMD_KEYON;
+    word[ST_KEYON_DONE] = cmd == CMD_KEYON ? 1'b0 : keyon_done_bit;
+    word[ST_KEYON_PASS] = cmd == CMD_KEYON ? 1'b0 : keyon_pass_bit;
+    return word;
+  endfunction
+
+  function logic [5:0] done_word(amb_cmd_e cmd, bit pass);
+    logic [5:0] word = '0;
+    word[ST_DONE] = 1'b1;
+    word[ST_PASS] = pass;
+    word[ST_KEYON_DONE] = cmd == CMD_KEYON ? 1'b1 : keyon_done_bit;
+    word[ST_KEYON_PASS] = cmd == CMD_KEYON ? pass : keyon_pass_bit;
+    return word;
+  endfunction
+
+  // POLLING
+  // A register read back to back from now until two reads have begun after the irq rise that
+  // follows cycle since
+  task automatic poll_to_end(logic [15:0] addr, longint since, longint max_cycles,
+                             ref amb_poll_t reads[$]);
+    int unsigned past = 0;
+    bit err;
+    reads.delete();
+    forever begin
+      amb_poll_t r;
+      longint rise;
+      r.setup = longint'(env.vif.cycle) + 1;
+      env.apb.read(addr, r.value, err, 0);
+      r.done = longint'(env.apb.last_access_cycle);
+      check(!err, $sformatf("read of 0x%04h answered an error", addr));
+      reads.push_back(r);
+      rise = irq_after(since);
+      if (rise >= 0 && r.setup > rise) past++;
+      if (past == 2) break;
+      if (r.done - since > max_cycles) begin
+        error($sformatf("irq did not rise within %0d cycles (0x%04h reads 0x%08h)", max_cycles,
+                        addr, r.value));
+        break;
+      end
+    end
+  endtask
+
+  // STATUS reads during a test of cmd accepted in cycle accept that ends in end_cycle. A read
+  // returns STATUS as it stood in one cycle from its setup to its completion.
+  function void check_status_reads(amb_poll_t reads[$], amb_cmd_e cmd, longint accept,
+                                   longint end_cycle, bit pass, string what);
+    logic [5:0] busy = busy_word(cmd);
+    logic [5:0] over = done_word(cmd, pass);
+    string to_end = $sformatf("(end cycle %0d)", end_cycle - accept);
+    bit ended = 1'b0;
+    bit idle = 1'b0;
+    foreach (reads[k]) begin
+      logic [5:0] value = reads[k].value[5:0];
+      string when = $sformatf("%s: STATUS 0x%08h read in cycles %0d to %0d after the %s accept",
+                              what, reads[k].value, reads[k].setup - accept,
+                              reads[k].done - accept, cmd_text(cmd));
+      if (!idle && !value[ST_BUSY] && reads[k].setup - end_cycle < first_idle_read)
+        first_idle_read = reads[k].setup - end_cycle;
+      if (!value[ST_BUSY]) idle = 1'b1;
+      if (!value[ST_BUSY] && !value[ST_DONE]) begin
+        error($sformatf("%s shows BUSY 0 and DONE 0 %s", when, to_end));
+      end else if (value[ST_BUSY] && value[ST_DONE]) begin
+        error($sformatf("%s shows BUSY 1 and DONE 1 %s", when, to_end));
+      end else if (value[ST_BUSY]) begin
+        check(value == busy, $sformatf("%s, expected 0x%02h while busy %s", when, busy, to_end));
+        check(!ended, $sformatf("%s shows BUSY after a read that showed the end %s", when, to_end));
+        check(reads[k].setup < end_cycle, $sformatf("%s began in or after the end cycle and %s %s",
+                                                    when, "shows BUSY", to_end));
+      end else begin
+        if (!ended && reads[k].setup - end_cycle < first_done_read)
+          first_done_read = reads[k].setup - end_cycle;
+        ended = 1'b1;
+        check(value == over, $sformatf("%s, expected 0x%02h after the end %s", when, over, to_end));
+        check(reads[k].done >= end_cycle, $sformatf(
+              "%s completed before the end cycle and shows the end %s", when, to_end));
+      end
+      read_seen[int'(reads[k].done - end_cycle)] = 1'b1;
+    end
+    check(ended, $sformatf("%s: no STATUS read showed the end", what));
+  endfunction
+
+  // Cycle counts, interrupt and key-on results of an ended test of cmd accepted in cycle accept
+  task automatic check_results(amb_cmd_e cmd, longint accept, longint end_cycle, bit pass,
+                               string what);
+    logic [31:0] value;
+    reg_read(cmd == CMD_KEYON ? REG_KEYON_CYCLES : REG_RUN_CYCLES, value);
+    check(longint'(value) == end_cycle - accept - 1, $sformatf(
+          "%s: %s_CYCLES %0d, the cycles after the accept cycle and before the end cycle are %0d",
+          what, cmd_text(cmd), value, end_cycle - accept - 1));
+    reg_expect(REG_INT_STATUS, (32'(1) << INT_DONE) | (32'(!pass) << INT_FAIL), 32'h3, VIA_APB,
+               {what, " INT_STATUS"});
+    if (cmd == CMD_KEYON) begin
+      // The accept cleared the pins, and they rise in the end cycle
+      check(keyon_done_after(accept) == end_cycle, $sformatf(
+            "%s: keyon_done rose in cycle %0d after the accept, the end cycle is %0d", what,
+            keyon_done_after(accept) - accept, end_cycle - accept));
+      if (pass)
+        check(keyon_pass_after(accept) == end_cycle, $sformatf(
+              "%s: keyon_pass rose in cycle %0d after the accept, the end cycle is %0d", what,
+              keyon_pass_after(accept) - accept, end_cycle - accept));
+      keyon_done_bit = 1'b1;
+      keyon_pass_bit = pass;
+    end
+    check(keyon_done_pin === keyon_done_bit && keyon_pass_pin === keyon_pass_bit, $sformatf(
+          "%s: keyon_done %b and keyon_pass %b, expected %b and %b", what, keyon_done_pin,
+          keyon_pass_pin, keyon_done_bit, keyon_pass_bit));
+  endtask
+
+  // One RUN or KEYON with STATUS (or GROUP_STATUS of the run's group) read back to back from
+  // phase cycles after the accept to past the end
+  task automatic poll_trial(amb_cmd_e cmd, int unsigned phase, bit group_poll,
+                            longint max_cycles);
+    amb_poll_t reads[$];
+    longint accept;
+    longint end_cycle;
+    int unsigned g = small_group();
+    string what = $sformatf("%s polled from phase %0d", cmd_text(cmd), phase);
+    if (group_poll) what = {what, " (GROUP_STATUS)"};
+    setup(cmd == CMD_KEYON);
+    command(cmd);
+    accept = longint'(env.apb.last_access_cycle);
+    check(!last_err, {what, ": rejected"});
+    if (last_err) return;
+    // The first GROUP_STATUS read waits for the group widths, which would undo the phase
+    wait_clk(group_poll ? 32 + phase : phase);
+    poll_to_end(group_poll ? REG_GROUP_STATUS + 16'(4 * g) : REG_STATUS, accept, max_cycles, reads);
+    end_cycle = irq_after(accept) - 1;
+    if (end_cycle < 0) return;
+    span[int'(cmd)] = end_cycle - accept;
+    if (group_poll) begin
+      // RUNNING, then PASS before the end
+      bit final_seen = 1'b0;
+      foreach (reads[k]) begin
+        amb_gstate_e state = amb_gstate_e'(reads[k].value[2:0]);
+        string when = $sformatf("%s: GROUP_STATUS %0d 0x%08h read in cycles %0d to %0d %s", what,
+                                g, reads[k].value, reads[k].setup - accept,
+                                reads[k].done - accept, "after the accept");
+        read_seen[int'(reads[k].done - end_cycle)] = 1'b1;
+        if (state == GSTATE_PASS) begin
+          if (!final_seen && reads[k].setup - end_cycle < first_final_read)
+            first_final_read = reads[k].setup - end_cycle;
+          final_seen = 1'b1;
+        end else begin
+          check(state == GSTATE_RUNNING && !final_seen, {when, ", expected RUNNING or PASS"});
+          check(reads[k].setup < end_cycle, $sformatf("%s, the group still running in the end %s",
+                                                      when, "cycle"));
+        end
+      end
+      check(final_seen, $sformatf("%s: no GROUP_STATUS read showed PASS", what));
+      reg_expect(REG_GROUP_STATUS + 16'(4 * g), 32'(GSTATE_PASS), 32'h7, VIA_APB,
+                 {what, ": GROUP_STATUS"});
+    end else begin
+      check_status_reads(reads, cmd, accept, end_cycle, 1'b1, what);
+    end
+    check_results(cmd, accept, end_cycle, 1'b1, what);
+    env.forget_all();
+  endtask
+
+  // Phases 0 to 3 against the four-cycle period of back-to-back reads put the sampling cycle of
+  // some read on every cycle around the end
+  task automatic poll_phases(amb_cmd_e cmd, bit group_poll, longint max_cycles);
+    read_seen.delete();
+    for (int unsigned phase = 0; phase < 4; phase++)
+      poll_trial(cmd, phase, group_poll, max_cycles);
+    for (int k = -4; k <= 3; k++)
+      check(read_seen.exists(k), $sformatf("%s: no %s read completed %0d cycles from the end cycle",
+                                           cmd_text(cmd), group_poll ? "GROUP_STATUS" : "STATUS",
+                                           k));
+  endtask
+
+  // COMMANDS AROUND THE END
+  // A test of first, then second written so that its APB write completes offset cycles from the
+  // end cycle of first. It must be rejected up to the end cycle and accepted after it.
+  task automatic cmd_trial(amb_cmd_e first, amb_cmd_e second, int offset, longint max_cycles);
+    amb_poll_t reads[$];
+    longint accept;
+    longint end_cycle;
+    longint at;
+    longint since;
+    longint second_end;
+    logic [31:0] value;
+    bit err;
+    bit follows_keyon;
+    string what = $sformatf("%s after %s at %0d", cmd_text(second), cmd_text(first), offset);
+    setup(first == CMD_KEYON || second == CMD_KEYON);
+    command(first);
+    accept = longint'(env.apb.last_access_cycle);
+    check(!last_err, {what, ": first command rejected"});
+    if (last_err) return;
+
+    // One wait state, so a write whose setup follows cycle t completes in t + 3
+    wait_cycle(accept + span[int'(first)] + longint'(offset) - 3);
+    env.apb.write(REG_CMD, 32'(second), err, 4'hF, 0);
+    at = longint'(env.apb.last_access_cycle);
+    wait_end(accept, max_cycles, end_cycle);
+    if (end_cycle < 0) return;
+    cmd_seen[int'(at - end_cycle)] = 1'b1;
+    what = $sformatf("%s after %s, its write completing %0d cycles from the end cycle",
+                     cmd_text(second), cmd_text(first), at - end_cycle);
+    check(err == (at <= end_cycle), $sformatf("%s: %s", what, err ? "rejected" : "accepted"));
+    reg_read(REG_ERR_STATUS, value);
+    check(value[ERR_APB_CMD_REJECTED] == err && !value[ERR_TAP_CMD_REJECTED], $sformatf(
+          "%s: ERR_STATUS 0x%0h with PSLVERR %0d", what, value, err));
+    reg_write_ok(REG_ERR_STATUS, 32'hF);
+
+    if (err) begin
+      // The first test ends as if alone
+      poll_to_end(REG_STATUS, accept, max_cycles, reads);
+      check_status_reads(reads, first, accept, end_cycle, 1'b1, what);
+      check_results(first, accept, end_cycle, 1'b1, what);
+    end else begin
+      // The first test's INT_DONE came no later than the new accept, and the new test is busy
+      check(end_cycle < at, $sformatf(
+            "%s: the first test's INT_DONE was set in cycle %0d after its accept, %s", what,
+            end_cycle - accept, "not before the new command was accepted"));
+      follows_keyon = first == CMD_KEYON;
+      if (follows_keyon) begin
+        keyon_done_bit = 1'b1;
+        keyon_pass_bit = 1'b1;
+      end
+      since = longint'(env.vif.cycle);
+      reg_write_ok(REG_INT_STATUS, 32'hFF);
+      if (second == CMD_KEYON && !short_keyon()) begin
+        // A long key-on test is aborted once it is seen busy
+        reg_read(REG_STATUS, value);
+        check(value[5:0] == busy_word(second), $sformatf("%s: STATUS 0x%08h after the accept",
+                                                         what, value));
+        command(CMD_ABORT);
+        check(!last_err, {what, ": ABORT rejected"});
+        poll_to_end(REG_STATUS, since, max_cycles, reads);
+        second_end = irq_after(since) - 1;
+        check_status_reads(reads, second, at, second_end, 1'b0, {what, ", aborted"});
+        check_results(second, at, second_end, 1'b0, {what, ", aborted"});
+      end else begin
+        poll_to_end(REG_STATUS, since, max_cycles, reads);
+        second_end = irq_after(since) - 1;
+        check_status_reads(reads, second, at, second_end, 1'b1, {what, ", second test"});
+        check_results(second, at, second_end, 1'b1, {what, ", second test"});
+      end
+    end
+    env.forget_all();
+  endtask
+
+  // Offsets low to high, and again for any that a trial missed
+  task automatic cmd_sweep(amb_cmd_e first, amb_cmd_e second, longint max_cycles, int low = -4,
+                           int high = 3);
+    cmd_seen.delete();
+    if (!span.exists(int'(first))) poll_trial(first, 0, 1'b0, max_cycles);
+    for (int offset = low; offset <= high; offset++) cmd_trial(first, second, offset, max_cycles);
+    for (int offset = low; offset <= high; offset++) begin
+      if (!cmd_seen.exists(offset)) cmd_trial(first, second, offset, max_cycles);
+      check(cmd_seen.exists(offset), $sformatf(
+            "no %s after %s completed %0d cycles from the end cycle",
+            cmd_text(second), cmd_text(first), offset));
+    end
+  endtask
+endclass
+
+// STATUS ACROSS THE END
+// The RUN of one small group, polled four times with the reads shifted one cycle per trial, and
+// GROUP_STATUS of the group polled the same way to time its final state against the end. On a
+// build with a short key-on test the key-on test is polled too.
+class amb_test_run_end_status extends amb_run_end_test_base;
+  // Busy cycles of the model's schedule of this run, start and end cycle included
+  function longint model_cycles();
+    amb_sched_model sched = new(cfg);
+    bit en[] = new[MAX_GROUPS];
+    int unsigned cg[] = new[MAX_COLLARS];
+    amb_march_prog progs[] = new[MAX_GROUPS];
+    amb_mode_e modes[] = new[MAX_GROUPS];
+    amb_run_param_t param = '0;
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      en[g] = enable[g];
+      progs[g] = prog[g];
+      modes[g] = MODE_REPAIRED;
+    end
+    for (int c = 0; c < MAX_COLLARS; c++) cg[c] = collar_group[c];
+    param.hammer_count = HAMMER_W'(hammer);
+    param.pause_cycles = PAUSE_W'(pause);
+    return sched.schedule(en, cg, progs, modes, budget, param);
+  endfunction
+
+  virtual task run();
+    default_config();
+    poll_phases(CMD_RUN, 1'b0, 20000);
+    poll_phases(CMD_RUN, 1'b1, 20000);
+    info($sformatf("RUN of group %0d ends %0d cycles after its accept, schedule model %0d %s",
+                   small_group(), span[int'(CMD_RUN)], model_cycles(), "busy cycles"));
+
+    // The specification does not say in which cycle GROUP_STATUS shows a retirement, so the
+    // last retirement to the end of the run is measured, not checked
+    info($sformatf("earliest read setup showing GROUP_STATUS PASS %0d, STATUS BUSY 0 %0d, %s %0d",
+                   first_final_read, first_idle_read, "STATUS DONE", first_done_read));
+
+    if (short_keyon()) begin
+      poll_phases(CMD_KEYON, 1'b0, 20000);
+      info($sformatf("key-on test ends %0d cycles after its accept", span[int'(CMD_KEYON)]));
+    end
+  endtask
+endclass
+
+// COMMANDS AROUND THE END
+// A RUN and a KEYON written so that their APB writes complete from four cycles before to three
+// after the end cycle, after a RUN and, on a build with a short key-on test, after a key-on test
+class amb_test_run_end_cmd extends amb_run_end_test_base;
+  virtual task run();
+    default_config();
+    cmd_sweep(CMD_RUN, CMD_RUN, 20000);
+    cmd_sweep(CMD_RUN, CMD_KEYON, 20000);
+    if (short_keyon()) begin
+      cmd_sweep(CMD_KEYON, CMD_KEYON, 20000);
+      cmd_sweep(CMD_KEYON, CMD_RUN, 20000);
+    end
+  endtask
+endclass
+
+// THE END OF A LONG KEY-ON TEST
+// A key-on test polled from one phase, then a RUN written in its end cycle and in the cycle
+// after it. The full variant polls from all four phases and writes the RUN from four cycles
+// before to three after the end cycle.
+class amb_test_run_end_keyon extends amb_run_end_test_base;
+  bit full = 1'b0;
+
+  virtual task run();
+    amb_sched_model sched = new(cfg);
+    longint limit = 2 * sched.keyon_cycles() + 2000;
+    default_config();
+    if (full) poll_phases(CMD_KEYON, 1'b0, limit);
+    else poll_trial(CMD_KEYON, 0, 1'b0, limit);
+    info($sformatf("key-on test ends %0d cycles after its accept, schedule model %0d busy cycles",
+                   span[int'(CMD_KEYON)], sched.keyon_cycles()));
+    if (full) cmd_sweep(CMD_KEYON, CMD_RUN, limit);
+    else cmd_sweep(CMD_KEYON, CMD_RUN, limit, 0, 1);
+  endtask
+endclass
+
 // FACTORY
 function automatic amb_test_base amb_sched_test_create(string name);
   case (name)
@@ -1136,6 +1606,23 @@ function automatic amb_test_base amb_sched_test_create(string name);
     end
     "sched_dr11": begin
       amb_test_sched_dr11 test = new();
+      return test;
+    end
+    "run_end_status": begin
+      amb_test_run_end_status test = new();
+      return test;
+    end
+    "run_end_cmd": begin
+      amb_test_run_end_cmd test = new();
+      return test;
+    end
+    "run_end_keyon": begin
+      amb_test_run_end_keyon test = new();
+      return test;
+    end
+    "run_end_keyon_full": begin
+      amb_test_run_end_keyon test = new();
+      test.full = 1'b1;
       return test;
     end
     default: return null;

@@ -1426,10 +1426,14 @@ Scheduling rules:
   when its collars have stopped. Each collar finishes the operation in progress (every repeat of a
   hammer), cuts a pause short, lets its reads in flight resolve and ends. The run ends within
   ``H + 64`` cycles of the ABORT.
-* The run ends in the cycle no group is PENDING or RUNNING: DONE and PASS update, INT_DONE is set,
-  and INT_FAIL when it did not pass.
+* The run ends in one cycle, the end cycle, a fixed number of cycles after its last group retires
+  (see the table below). From the end cycle on, STATUS reads DONE, PASS and BUSY 0, INT_STATUS
+  reads INT_DONE (and INT_FAIL when the run did not pass), and ``irq`` rises in the next cycle. A
+  command whose APB transfer completes in the end cycle is rejected, and one in the next cycle is
+  accepted.
 * GROUP_CYCLES is the number of cycles a group spent RUNNING. RUN_CYCLES is the number of cycles
-  BUSY was high for the last RUN.
+  in which BUSY read 1 for the last RUN, from the cycle after its accept to the cycle before the end
+  cycle.
 
 Collars of one group run independently: each collar runs the whole program back to back on its own
 address range and never waits for a deeper collar of its group. The group joins only at its end.
@@ -1445,9 +1449,10 @@ every functional port is not ready, because the test overwrites memory contents.
 It ignores the shadows and the active configuration: every collar is in its default group, every
 group of the build is enabled with March C-, repaired mode and production mode, no timeout, and the
 budget is the build's reset budget (512 in the default build). It is then scheduled like a run.
-KEYON_ACTIVE is high from the start cycle to the end cycle, and KEYON_CYCLES is the number of cycles
-it was high. The end sets KEYON_DONE, KEYON_PASS and the pins, and DONE, PASS and INT_DONE (and
-INT_FAIL) as for a run. An ABORT ends a key-on test with KEYON_DONE 1 and KEYON_PASS 0.
+KEYON_ACTIVE reads 1 while BUSY does, from the cycle after the start cycle to the cycle before the
+end cycle, and KEYON_CYCLES is the number of cycles in which it read 1. From the end cycle on,
+KEYON_DONE, KEYON_PASS and the pins show the result, and DONE, PASS and INT_DONE (and INT_FAIL) as
+for a run. An ABORT ends a key-on test with KEYON_DONE 1 and KEYON_PASS 0.
 
 Cycle-count target: the reference model computes the key-on length from the same schedule. Each
 collar takes ``10 x depth`` access cycles for March C- plus at most 6 cycles per element boundary,
@@ -1466,7 +1471,7 @@ Start pulse at the scheduler to element 0 sent         5 (plus up to ``slots - 1
 Credit returned to the next element at the collar      ``2 S + 1`` when the sequencer holds the descriptor
 Last collar's done to the group's retirement           ``S + 1``
 Retirement to the next pending group's start           3
-Last retirement to the end of the run                  2
+Last retirement to the end of the run                  3
 =====================================================  ==================================================
 
 A collar adds its own start latency, its element turnaround (0 to 6 idle cycles, normally 0) and the

@@ -170,6 +170,9 @@ Test                                             What it checks
 ``sched_run_busy`` (build 3)                     commands and shadow writes during a run
 ``sched_regroup`` (build 3)                      collars moved between groups
 ``sched_dr11``                                   a 64-word collar finishes its elements while a 4,096-word one is in its first
+``run_end_status`` (builds 0, 1, 3)              STATUS read back to back across the end of runs and key-on tests from every phase: never BUSY and DONE both 0 or both 1, bits exact, RUN_CYCLES and KEYON_CYCLES to the end cycle, INT_DONE and the key-on pins in it
+``run_end_cmd`` (builds 0, 1)                    RUN and KEYON after a RUN or a key-on test, completing from four cycles before to three after the end cycle: rejected exactly through the end cycle, the old INT_DONE set before any accept
+``run_end_keyon`` (build 0, full sweep regress)  one default-build key-on test polled to its end, a RUN completing in its end cycle (rejected) and in the next (accepted)
 ``fuse_blank_load``                              blank array: ready within 16 cycles, state blank, no error
 ``fuse_load_applied`` (builds 0, 2, 3, 4)        image with every spare used: load time, active state equals the image, traffic
 ``fuse_corrupt_image``                           every kind of corrupt image: ready released, error code, interrupt, no repair

@@ -328,6 +328,10 @@ build 4: ``net_scan_time``                   the test runs on the default build 
                                              ``net_random_config``, ``net_results`` and ``net_tap_reset``; its run
                                              takes about 180 CPU seconds and gives the 64-collar scan time, which
                                              is a figure of the specification and no target of the requirements
+build 0: ``run_end_keyon_full``              ``run_end_keyon`` runs in CI on build 0 with one key-on test and a RUN in
+                                             its end cycle and the next, and ``run_end_status`` and ``run_end_cmd``
+                                             sweep every offset on builds 0 and 1; the full sweep takes four key-on
+                                             tests, about 140 CPU seconds with coverage
 ===========================================  ===========================================================================
 
 Each testbench build and each unit bench is compiled with one make job, so that Verilator writes

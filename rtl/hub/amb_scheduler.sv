@@ -308,7 +308,7 @@ module amb_scheduler
         end
       endcase
 
-      // The cycle after the last group retires is the end cycle, in which every result is set
+      // Every result of the run is set in the cycle of the done pulse
       if (run_done_q) begin
         if (keyon_run_q) begin
           keyon_done_q   <= 1'b1;

@@ -800,7 +800,10 @@ proof states its depth, and an undecided proof counts as a failure.
   to 9.4 on bitwuzla).
 * Online port, SP latency 1 and 2 and 1R1W latency 1: every functional access waits at most two
   cycles, a functional read returns what a plain memory would, and the held word is restored with
-  every functional write merged in order.
+  every functional write merged in order. The unbounded read and restore proofs of SP latency 1 run
+  abc's ``scorr`` and ``dc2`` ahead of pdr, because pdr alone, whose schedule over the outputs
+  depends on wall time, once missed the 900 s limit on the restore proof with its core shared
+  three ways in a two-core CI run.
 * ECC code, per lane width (16, 32, 64 and 128 data bits) and two lanes. The encoder and decoder
   are combinational, so each proof has depth 1. A codeword proof checks the encoder's check bits
   against the table and that each lane's syndrome is the XOR of the columns of its inverted bits. A

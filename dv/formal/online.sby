@@ -44,7 +44,8 @@ cover: depth 20
 
 [engines]
 wait: abc pdr
-proved: abc pdr
+# pdr alone sometimes missed the 900 s limit on the restore proof with its core shared three ways
+proved: abc scorr; dc2; pdr
 bounded: abc bmc3
 ecc_bounded: abc bmc3
 scrub_proved: abc pdr

@@ -466,6 +466,8 @@ module tb_amb_scheduler;
     end
     if (!run_done) complain("run did not finish");
     run_done_time = now;
+    // The results and the cycle counts are set in the cycle of the done pulse
+    @(negedge clk);
   endtask
 
   // Expected group state from the specification: skipped if wider than the budget, timeout
@@ -787,7 +789,8 @@ module tb_amb_scheduler;
   // choice one cycle after that; a group's slot is ready for retirement 9 + 2 x LS cycles plus its
   // deepest collar's element time after its launch (start 1 cycle after launch, element 0 five
   // cycles after start, the behavioural collar's own 2-cycle intake, done back over the link);
-  // one slot retires per cycle, the lowest first; run_done follows the last retirement by 2.
+  // one slot retires per cycle, the lowest first; run_done follows the last retirement by 2, and
+  // the key-on count includes its cycle.
   function automatic int unsigned predict_keyon();
     int unsigned chunks;
     int unsigned run_len[MAX_GROUPS];
@@ -844,7 +847,7 @@ module tb_amb_scheduler;
       any_busy = 0;
       for (int g = 0; g < MAX_GROUPS; g++) any_pending |= pending[g];
       for (int s = 0; s < int'(SLOTS); s++) any_busy |= slot_busy[s];
-      if (!any_pending && !any_busy && choice < 0) return t + 1;
+      if (!any_pending && !any_busy && choice < 0) return t + 2;
       if (retire >= 0) begin
         slot_busy[retire] = 0;
         free_budget += tb_width[slot_group[retire]];
@@ -872,9 +875,9 @@ module tb_amb_scheduler;
     wait_run_done(400000);
     func_en_expect_low = 0;
     if (!keyon_done || !keyon_pass) complain("key-on did not pass");
-    if (keyon_cycles != run_done_time - fuse_time) begin
-      complain($sformatf("keyon_cycles %0d, measured %0d", keyon_cycles, run_done_time - fuse_time
-               ));
+    if (keyon_cycles != run_done_time - fuse_time + 1) begin
+      complain($sformatf("keyon_cycles %0d, measured %0d", keyon_cycles,
+                         run_done_time - fuse_time + 1));
     end
     check_run_result("key-on (strap)", 1);
     for (int c = 0; c < N; c++) begin
@@ -905,7 +908,7 @@ module tb_amb_scheduler;
     if (sched_cmd[0].func_en) complain("func_en high during commanded key-on");
     wait_run_done(400000);
     check_run_result("key-on (command)", 1);
-    if (keyon_cycles != run_done_time - t0) complain("commanded keyon_cycles");
+    if (keyon_cycles != run_done_time - t0 + 1) complain("commanded keyon_cycles");
     if (keyon_cycles != first_keyon_cycles) begin
       complain($sformatf("key-on not deterministic: %0d then %0d", first_keyon_cycles, keyon_cycles
                ));

@@ -210,8 +210,8 @@ Figures come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 190 passed, 0 failed in the two-core CI run (14 unit benches and 176 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
-| Whole CI run, two cores | 63 min 47 s (3,827 s, 7,454 CPU seconds), 322 passed and 0 failed, with the access network, with the other cores of the machine idle. Before the cuts described below 79 min 46 s (4,786 s, 9,400 CPU seconds). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
+| Tests (unit benches and top-level lists) | 200 passed, 0 failed in the two-core CI run (14 unit benches and 186 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
+| Whole CI run, two cores | 78 min 41 s (4,721 s, 9,227 CPU seconds), 332 passed and 0 failed, with the other cores of the machine idle. The run before, on the access network's sources, took 63 min 47 s (7,454 CPU seconds), and before its cuts 79 min 46 s (9,400 CPU seconds). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
 | Runs outside CI | With the access network: 24 passed, 0 failed (21 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 and `tap_reset_started` and `tap_reset_kept` on build 0 among them, the access bench on builds 1 and 4 with both groups of cases, the repair bench on builds 3 and 4, scheduler configuration 98), 13 min 30 s and 2,410 CPU seconds at `JOBS=4`. Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
@@ -228,7 +228,7 @@ Figures come from the named make target on an 8-core machine.
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. Access network, two collars in one bank, through the design's TAP controller: a bit shifted in at TDI leaves at TDO after exactly as many shifts as the active path is long, at the network's end and at the TDO pin, no capture or update off the path, the configuration changing only at Update-DR under NETWORK or at a TAP reset, no start without the key or off the path, the payload where it stands (all unbounded), and a cover task at depth 90. 71 passed, 0 failed, with the SVA twins | proved | `make formal` |
 | Mutants (58 rows: the 30 of release 1.0, 10 drawn over the ECC lines, 10 over the scrubbing lines and 8 over the access network's lines, half in control) | 50 killed, 6 proved equivalent by eqy (m23, m34, m40, m42, m44, m49), 2 waived (m16, m28), in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, default build | 96.4% after exclusions (15,270 of 15,841 points, line 5,967 of 6,073, branch 9,303 of 9,768), 357 of 357 cover bins hit, in the two-core CI run | 90% and every bin | `make coverage` |
+| Line and branch coverage of the RTL, default build | 96.3% after exclusions (15,302 of 15,883 points, line 5,973 of 6,079, branch 9,329 of 9,804), 357 of 357 cover bins hit, in the two-core CI run | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build, before ECC and the access network | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, before scrubbing and the access network | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, scrubbing and the access network | 635,472 cells, 90,327 um2. Setup at WC +190.16 ps on `clk` (a collar's functional request to its macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +729.9 ps (64 register bits). 105,739 registers on `clk` and 701 on `tck`. Hold at BC before placement, reported only: -1.06 ps on `clk` at the failure FIFO's register-file write-data inputs, +30.83 ps on `tck`. 30 min 26 s at `JOBS=2`, 5.3 GB at most | no negative slack at 450 MHz | `make synth BUILD=0` |
@@ -246,26 +246,23 @@ Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`, and the ru
 
 | Stage | Make target | Wall | CPU seconds |
 |---|---|---|---|
-| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 5 min 0 s, 2 min 49 s, 14 min 12 s | 187, 114, 555 |
-| testbench compiles, builds 0 (with coverage) to 6 | `make test` | | 1,252 |
-| unit benches (14) | `make test` | | 1,348 (the access bench 309, the online bench 247) |
-| top-level runs (176) | `make test` | | 1,643 |
-| test, whole stage | `make test` | 43 min 23 s | 4,340 |
-| coverage report on the data of make test | `make coverage REUSE=1` | 9 s | 9 |
-| mutants (58 rows) | `make mutants` | 20 min 13 s | 2,246 (bench runs 1,177, eqy proofs 1,049) |
-| whole run | `.ci/run` | 63 min 47 s | 7,454 |
+| lint, then elab, then formal, in one lane | `make lint`, `make elab`, `make formal` | 5 min 44 s, 3 min 21 s, 18 min 50 s | 207, 134, 773 |
+| testbench compiles, builds 0 (with coverage) to 6 | `make test` | | 1,438 |
+| unit benches (14) | `make test` | | 1,620 (the access bench 386, the online bench 289) |
+| top-level runs (186) | `make test` | | 2,107 |
+| test, whole stage | `make test` | 53 min 12 s | 5,262 |
+| coverage report on the data of make test | `make coverage REUSE=1` | 13 s | 12 |
+| mutants (58 rows) | `make mutants` | 25 min 12 s | 2,835 |
+| whole run | `.ci/run` | 78 min 41 s | 9,227 |
 
 The run was `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone with a cold
 compiler cache, with the other six cores of the machine idle. The commits after the one it ran
 change only the README, `doc/` and the descriptive lines of `dv/known_issues.txt`. Against the
-run of 79 min 46 s, the access bench builds its register and network cases as two benches, so
-its mutant rows build less, m21, m39 and m42 run on cheaper settings, m28 runs one harness of the online
-bench, the SVA twins come from the compiler cache of `make test`, some formal tasks run on
-faster engines, `make elab` runs one `proc` pass instead of two, and `tap_reset_kept` on the
-default build runs in `make regress`. Each stage's CPU seconds are now taken in a subshell of its
-own. Before, the lane's seconds were also counted in the stage during which it ended, so the
-earlier `make test` figures (6,774 and 6,160 CPU seconds) held the lane's as well. The whole-run
-figures were right.
+run of 63 min 47 s, the new top-level tests (the end of a run, a scrub start with a demand word,
+the steal wait) take about 60 CPU seconds and `make elab` checks the hub's reset crossings on two
+builds, while benches and tests that did not change took more CPU seconds than in that run (the
+access bench 386 against 309, the online bench 289 against 247, the testbench compiles 1,438
+against 1,252), so most of the difference is not in the added work.
 
 Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`), from a run before the
 access network:
@@ -310,7 +307,7 @@ weakness of the design, with its reason. No test fails. In short:
   the whole-word scrub cover bins are excluded on the default build. m16 is waived, because eqy
   cannot prove it without grouping nets.
 - The whole 64-collar build has not been synthesized.
-- The two-core CI run takes 63 min 47 s with the access network, against an aim of 60.
+- The two-core CI run takes 78 min 41 s, against an aim of 60 (63 min 47 s on the run before).
 - On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests
   see part of a pass. Build 1 runs no top-level repair or online test. No functional, online or
   repair test runs on a whole-word collar of the layout build.

@@ -57,18 +57,23 @@ done
 # input of one flop, the bridge's core_live, and no logic, so that a reset near a TCK edge can
 # never reach two flops by paths of different delay. trst_n drives asynchronous reset pins only.
 # Every TCK flop sits in the hub, so the check takes the hub of the default and the layout build.
+# read_slang builds every flop as a $dff or an $aldff (the reset on ALOAD, its value on AD) with
+# enables and synchronous resets as logic ahead of D, so a flop reaches these wires only through
+# D or ALOAD, and the check fails on any other flop kind rather than miss a pin.
 for build in $BUILDS; do
   case "$build" in
     0 | 5) ;;
     *) continue ;;
   esac
   log="$log_dir/resets_$build.log"
+  rm -f "$log_dir/resets_$build.cells"
   script="read_slang --ignore-assertions --top amb_pnr_hub -G BUILD=$build -F rtl/amb.f -F rtl/pnr/pnr.f
 hierarchy -check -top amb_pnr_hub
 flatten
 opt_clean
 splitnets
 opt_clean
+select -assert-none t:\$*dff* t:\$*dlatch* t:\$*sr* %u %u t:\$dff t:\$aldff %u %d
 select -set core_reset w:u_hub.u_tap_bridge.u_tck_core_reset.stage[1]
 select -assert-count 1 @core_reset
 select -set core_logic @core_reset %co1 t:* %i t:\$*dff* %d
@@ -79,6 +84,7 @@ select -assert-none @core_logic
 select -assert-count 1 @core_data
 select -assert-count 1 @core_data %co1:+[Q] w:u_hub.u_tap_bridge.core_live %i
 select -assert-any w:trst_n %co1 t:\$*dff* %i
+select -assert-none w:trst_n %co1:+[D] t:\$*dff* %i
 select -assert-none @trst_logic"
   if yosys -q -l "$log" -p "$script" >/dev/null 2>&1; then
     echo "PASS elab reset crossings build $build"

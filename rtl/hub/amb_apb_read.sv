@@ -29,6 +29,7 @@ module amb_apb_read
     input logic [MAX_COLLARS-1:0] online_mask_shadow,
     // Status register writes
     input logic run_start,
+    input logic keyon_start,
     input logic [INT_W-1:0] int_clear,
     input logic int_enable_write,
     input logic [INT_W-1:0] int_enable_data,
@@ -291,6 +292,7 @@ module amb_apb_read
       .rst_n           (rst_n),
       .sched_busy      (sched_busy),
       .run_start       (run_start),
+      .keyon_start     (keyon_start),
       .run_done        (run_done),
       .run_pass        (run_pass),
       .keyon_active    (keyon_active),

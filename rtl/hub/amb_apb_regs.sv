@@ -274,6 +274,7 @@ module amb_apb_regs
       .online_scrub_shadow(online_scrub_shadow),
       .online_mask_shadow(online_mask_shadow),
       .run_start(cmd_run || cmd_keyon),
+      .keyon_start(cmd_keyon),
       .int_clear(int_clear),
       .int_enable_write(int_enable_write),
       .int_enable_data(int_enable_data),

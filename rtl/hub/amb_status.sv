@@ -7,6 +7,7 @@ module amb_status
     // Scheduler, FIFO, fuse and online state and events
     input  logic                               sched_busy,
     input  logic                               run_start,
+    input  logic                               keyon_start,
     input  logic                               run_done,
     input  logic                               run_pass,
     input  logic                               keyon_active,
@@ -48,7 +49,7 @@ module amb_status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_finished <= 1'b0;
-      core_alive <= 1'b0;
+      core_alive   <= 1'b0;
     end else begin
       if (run_start) begin
         run_finished <= 1'b0;
@@ -92,12 +93,14 @@ module amb_status
   // STATUS ROLL-UP
   always_comb begin
     status_next = '0;
+    // The scheduler's flags change a cycle after the accepted command, so the command itself
+    // clears the old result and sets KEYON_ACTIVE in the cycle in which it sets BUSY.
     status_next[ST_BUSY] = sched_busy || run_start;
-    status_next[ST_DONE] = run_finished;
-    status_next[ST_PASS] = run_finished && run_pass;
-    status_next[ST_KEYON_ACTIVE] = keyon_active;
-    status_next[ST_KEYON_DONE] = keyon_done;
-    status_next[ST_KEYON_PASS] = keyon_pass;
+    status_next[ST_DONE] = run_finished && !run_start;
+    status_next[ST_PASS] = run_finished && run_pass && !run_start;
+    status_next[ST_KEYON_ACTIVE] = keyon_active || keyon_start;
+    status_next[ST_KEYON_DONE] = keyon_done && !keyon_start;
+    status_next[ST_KEYON_PASS] = keyon_pass && !keyon_start;
     status_next[ST_ONLINE_ACTIVE] = online_active;
     status_next[ST_FUSE_STATE+:2] = fuse_state;
     status_next[ST_FUSE_BUSY] = fuse_busy;
@@ -125,6 +128,14 @@ module amb_status
   ) || $past(
       !rst_n
   ));
+
+  a_busy_without_result :
+  assert property (@(posedge clk) disable iff (!rst_n) status[ST_BUSY] |-> !status[ST_DONE]
+      && !status[ST_PASS]);
+
+  a_keyon_active_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) status[ST_KEYON_ACTIVE] |-> status[ST_BUSY]
+      && !status[ST_KEYON_DONE] && !status[ST_KEYON_PASS]);
 
   a_fail_implies_done :
   assert property (@(posedge clk) disable iff (!rst_n) int_set[INT_FAIL] |-> int_set[INT_DONE]);

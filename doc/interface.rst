@@ -1426,14 +1426,15 @@ Scheduling rules:
   when its collars have stopped. Each collar finishes the operation in progress (every repeat of a
   hammer), cuts a pause short, lets its reads in flight resolve and ends. The run ends within
   ``H + 64`` cycles of the ABORT.
-* The run ends in one cycle, the end cycle, a fixed number of cycles after its last group retires
-  (see the table below). From the end cycle on, STATUS reads DONE, PASS and BUSY 0, INT_STATUS
-  reads INT_DONE (and INT_FAIL when the run did not pass), and ``irq`` rises in the next cycle. A
-  command whose APB transfer completes in the end cycle is rejected, and one in the next cycle is
-  accepted.
-* GROUP_CYCLES is the number of cycles a group spent RUNNING. RUN_CYCLES is the number of cycles
-  in which BUSY read 1 for the last RUN, from the cycle after its accept to the cycle before the end
-  cycle.
+* The run ends in one cycle, the end cycle ``E``, a fixed number of cycles after its last group
+  retires (see the table below). A command whose APB transfer completes in ``E`` is rejected, and
+  one that completes in ``E + 1`` is accepted. ``irq`` rises in ``E + 1``, INT_STATUS reads
+  INT_DONE (and INT_FAIL when the run did not pass) from ``E + 1``, and STATUS reads BUSY up to
+  ``E + 1`` and DONE, PASS and BUSY 0 from ``E + 2``. A read's cycle is the one in which its
+  transfer completes.
+* GROUP_CYCLES is the number of cycles a group spent RUNNING. RUN_CYCLES is ``E - A - 1`` for the
+  last RUN, whose transfer completed in cycle ``A``. That is the number of cycles in which STATUS
+  reads BUSY for it.
 
 Collars of one group run independently: each collar runs the whole program back to back on its own
 address range and never waits for a deeper collar of its group. The group joins only at its end.
@@ -1449,10 +1450,11 @@ every functional port is not ready, because the test overwrites memory contents.
 It ignores the shadows and the active configuration: every collar is in its default group, every
 group of the build is enabled with March C-, repaired mode and production mode, no timeout, and the
 budget is the build's reset budget (512 in the default build). It is then scheduled like a run.
-KEYON_ACTIVE reads 1 while BUSY does, from the cycle after the start cycle to the cycle before the
-end cycle, and KEYON_CYCLES is the number of cycles in which it read 1. From the end cycle on,
-KEYON_DONE, KEYON_PASS and the pins show the result, and DONE, PASS and INT_DONE (and INT_FAIL) as
-for a run. An ABORT ends a key-on test with KEYON_DONE 1 and KEYON_PASS 0.
+KEYON_ACTIVE reads 1 while BUSY does, and KEYON_CYCLES is ``E - K - 1`` for a key-on test that
+starts in cycle ``K`` (for a KEYON, the cycle in which its transfer completes). The pins show the
+result from ``E``, and STATUS shows KEYON_DONE and KEYON_PASS from ``E + 2``. DONE, PASS, INT_DONE
+(and INT_FAIL) and ``irq`` follow as for a run. An ABORT ends a key-on test with KEYON_DONE 1 and
+KEYON_PASS 0.
 
 Cycle-count target: the reference model computes the key-on length from the same schedule. Each
 collar takes ``10 x depth`` access cycles for March C- plus at most 6 cycles per element boundary,

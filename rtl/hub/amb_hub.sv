@@ -166,6 +166,8 @@ module amb_hub
   logic [31:0] prog_rd_lo;
   logic [31:0] prog_rd_hi;
   logic sched_busy;
+  logic run_start;
+  logic keyon_start;
   amb_gstate_e [MAX_GROUPS-1:0] group_state;
   logic [MAX_GROUPS-1:0][31:0] group_cycles;
   logic run_done;
@@ -263,6 +265,8 @@ module amb_hub
       .prog_rd_lo           (prog_rd_lo),
       .prog_rd_hi           (prog_rd_hi),
       .sched_busy           (sched_busy),
+      .run_start            (run_start),
+      .keyon_start          (keyon_start),
       .group_state          (group_state),
       .group_cycles         (group_cycles),
       .run_done             (run_done),
@@ -348,6 +352,8 @@ module amb_hub
       .prog_rd_lo      (prog_rd_lo),
       .prog_rd_hi      (prog_rd_hi),
       .sched_busy      (sched_busy),
+      .run_start       (run_start),
+      .keyon_start     (keyon_start),
       .group_state     (group_state),
       .group_cycles    (group_cycles),
       .run_done        (run_done),

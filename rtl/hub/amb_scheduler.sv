@@ -25,6 +25,8 @@ module amb_scheduler
     output logic         [           31:0]                  prog_rd_hi,
     // Status
     output logic                                            sched_busy,
+    output logic                                            run_start,
+    output logic                                            keyon_start,
     output amb_gstate_e  [ MAX_GROUPS-1:0]                  group_state,
     output logic         [ MAX_GROUPS-1:0][           31:0] group_cycles,
     output logic                                            run_done,
@@ -442,6 +444,8 @@ module amb_scheduler
   // OUTPUTS
   // A key-on test that waits behind a RUN keeps the command path busy between the two
   assign sched_busy = (phase_q != PHASE_IDLE) || run_done_q || keyon_pending_q;
+  assign run_start = start_any;
+  assign keyon_start = start_keyon;
   assign run_done = run_done_q;
   assign run_pass = run_pass_q;
   assign collar_done = collar_done_q;

@@ -93,8 +93,8 @@ module amb_status
   // STATUS ROLL-UP
   always_comb begin
     status_next = '0;
-    // The scheduler's flags change a cycle after the accepted command, so the command itself
-    // clears the old result and sets KEYON_ACTIVE in the cycle in which it sets BUSY.
+    // The scheduler's flags change in the cycle after its start, so the start pulse itself sets
+    // BUSY and KEYON_ACTIVE and clears the old result, also for a key-on test from the strap.
     status_next[ST_BUSY] = sched_busy || run_start;
     status_next[ST_DONE] = run_finished && !run_start;
     status_next[ST_PASS] = run_finished && run_pass && !run_start;

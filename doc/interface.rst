@@ -680,8 +680,8 @@ Bit  Name                Meaning
 1    DONE                A RUN or key-on test has ended since reset. Cleared when the next one is accepted.
 2    PASS                Result of the last RUN or key-on test, meaningful with DONE.
 3    KEYON_ACTIVE        A key-on test is running (from its start to its end).
-4    KEYON_DONE          A key-on test has ended since reset (same as the ``keyon_done`` pin). Cleared when the next key-on test is accepted.
-5    KEYON_PASS          Result of the last key-on test (same as the ``keyon_pass`` pin). Cleared when the next key-on test is accepted.
+4    KEYON_DONE          A key-on test has ended since reset (the ``keyon_done`` pin, see `Key-on test`_). Cleared when the next key-on test is accepted.
+5    KEYON_PASS          Result of the last key-on test (the ``keyon_pass`` pin, see `Key-on test`_). Cleared when the next key-on test is accepted.
 6    ONLINE_ACTIVE       Online test enabled, from ONLINE_START until every collar has released after ONLINE_STOP.
 9:8  FUSE_STATE          0 loading, 1 applied, 2 blank, 3 corrupt.
 10   FUSE_BUSY           A fuse load, a programming or a repair apply in progress.
@@ -1451,8 +1451,10 @@ It ignores the shadows and the active configuration: every collar is in its defa
 group of the build is enabled with March C-, repaired mode and production mode, no timeout, and the
 budget is the build's reset budget (512 in the default build). It is then scheduled like a run.
 KEYON_ACTIVE reads 1 while BUSY does, and KEYON_CYCLES is ``E - K - 1`` for a key-on test that
-starts in cycle ``K`` (for a KEYON, the cycle in which its transfer completes). The pins show the
-result from ``E``, and STATUS shows KEYON_DONE and KEYON_PASS from ``E + 2``. DONE, PASS, INT_DONE
+starts in cycle ``K`` (for a KEYON, the cycle in which its transfer completes). For a KEYON and for
+the strap alike, that is the number of cycles in which STATUS reads BUSY for the test, and after a
+strap start the first STATUS read that shows the power-up load ended also shows BUSY and
+KEYON_ACTIVE. The pins show the result from ``E``, and STATUS shows KEYON_DONE and KEYON_PASS from ``E + 2``. DONE, PASS, INT_DONE
 (and INT_FAIL) and ``irq`` follow as for a run. An ABORT ends a key-on test with KEYON_DONE 1 and
 KEYON_PASS 0.
 

@@ -101,6 +101,8 @@ module tb_access
   logic [31:0] prog_rd_lo;
   logic [31:0] prog_rd_hi;
   logic sched_busy;
+  logic run_start;
+  logic keyon_start;
   amb_gstate_e [MAX_GROUPS-1:0] group_state;
   logic [MAX_GROUPS-1:0][31:0] group_cycles;
   logic run_done;
@@ -307,6 +309,8 @@ module tb_access
       .prog_rd_lo           (prog_rd_lo),
       .prog_rd_hi           (prog_rd_hi),
       .sched_busy           (sched_busy),
+      .run_start            (run_start),
+      .keyon_start          (keyon_start),
       .group_state          (group_state),
       .group_cycles         (group_cycles),
       .run_done             (run_done),
@@ -413,6 +417,11 @@ module tb_access
       end
     end
   end
+
+  // The scheduler starts in the cycle of the command pulse, which the command path gives only
+  // while it is idle
+  assign run_start   = cmd_run || cmd_keyon;
+  assign keyon_start = cmd_keyon;
 
   always_comb begin
     for (int g = 0; g < int'(MAX_GROUPS); g++) begin
@@ -1571,17 +1580,47 @@ module tb_access
     evt_over_budget = 1'b0;
     apb_expect(REG_ERR_STATUS, 32'd1 << ERR_OVER_BUDGET, "over-budget error");
     apb_write(REG_ERR_STATUS, 32'd1 << ERR_OVER_BUDGET);
-    keyon_active = 1'b1;
-    keyon_done   = 1'b1;
-    keyon_pass   = 1'b1;
+    keyon_done = 1'b1;
+    keyon_pass = 1'b1;
     wait_clk(2);
     apb_expect(REG_STATUS,
-               (32'd1 << ST_DONE) | (32'd1 << ST_KEYON_ACTIVE) | (32'd1 << ST_KEYON_DONE)
-               | (32'd1 << ST_KEYON_PASS) | (32'(FUSE_BLANK) << ST_FUSE_STATE),
-               "key-on status");
-    keyon_active = 1'b0;
-    keyon_done   = 1'b0;
-    keyon_pass   = 1'b0;
+               (32'd1 << ST_DONE) | (32'd1 << ST_KEYON_DONE) | (32'd1 << ST_KEYON_PASS)
+               | (32'(FUSE_BLANK) << ST_FUSE_STATE), "key-on result");
+
+    // A KEYON clears the old results in the cycle it sets BUSY and KEYON_ACTIVE. The key-on flags
+    // are driven here as the scheduler's flops would drive them, a cycle after the start and at
+    // the end.
+    run_length = 40;
+    fork
+      begin
+        do @(negedge clk); while (!cmd_keyon);
+        @(posedge clk);
+        keyon_active <= 1'b1;
+        keyon_done   <= 1'b0;
+        keyon_pass   <= 1'b0;
+        do @(negedge clk); while (!(sched_busy && busy_left == 0 && !cmd_abort));
+        @(posedge clk);
+        keyon_active <= 1'b0;
+        keyon_done   <= 1'b1;
+        keyon_pass   <= stub_pass;
+      end
+    join_none
+    apb_write(REG_CMD, 32'(CMD_KEYON));
+    apb_expect(REG_STATUS, (32'd1 << ST_BUSY) | (32'd1 << ST_KEYON_ACTIVE)
+               | (32'(FUSE_BLANK) << ST_FUSE_STATE), "first STATUS read after a KEYON");
+    apb_expect(REG_STATUS, (32'd1 << ST_BUSY) | (32'd1 << ST_KEYON_ACTIVE)
+               | (32'(FUSE_BLANK) << ST_FUSE_STATE), "key-on running");
+    do @(negedge clk); while (sched_busy);
+    wait_clk(3);
+    apb_expect(REG_STATUS,
+               (32'd1 << ST_DONE) | (32'(stub_pass) << ST_PASS) | (32'd1 << ST_KEYON_DONE)
+               | (32'(stub_pass) << ST_KEYON_PASS) | (32'(FUSE_BLANK) << ST_FUSE_STATE),
+               "key-on ended");
+    keyon_done = 1'b0;
+    keyon_pass = 1'b0;
+    run_length = 10;
+    apb_write(REG_INT_STATUS, (32'd1 << INT_DONE) | (32'd1 << INT_FAIL));
+    apb_expect(REG_INT_STATUS, 32'd0, "key-on end cleared");
     @(negedge clk);
     evt_online_err = 1'b1;
     @(negedge clk);

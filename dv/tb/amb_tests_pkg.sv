@@ -25,6 +25,7 @@ package amb_tests_pkg;
   `include "scrub_demand_tests.svh"
   `include "scrub_steal_tests.svh"
   `include "network_tests.svh"
+  `include "status_start_tests.svh"
 `endif
 
 endpackage

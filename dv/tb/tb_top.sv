@@ -256,6 +256,7 @@ module tb_top
     if (test == null) test = amb_scrub_demand_test_create(name);
     if (test == null) test = amb_scrub_steal_test_create(name);
     if (test == null) test = amb_network_test_create(name);
+    if (test == null) test = amb_status_start_test_create(name);
 `endif
     return test;
   endfunction

@@ -14,6 +14,7 @@ package amb_tests_pkg;
   `include "count_tests.svh"
 `endif
   `include "fuse_tests.svh"
+  `include "status_strap_tests.svh"
 `ifdef AMB_MARCH_TESTS
   `include "cover_tests.svh"
   `include "tap_reset_tests.svh"

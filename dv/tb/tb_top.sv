@@ -246,6 +246,7 @@ module tb_top
     if (test == null) test = amb_count_test_create(name);
 `endif
     if (test == null) test = amb_fuse_test_create(name);
+    if (test == null) test = amb_status_strap_test_create(name);
 `ifdef AMB_MARCH_TESTS
     if (test == null) test = amb_cover_test_create(name);
     if (test == null) test = amb_tap_reset_test_create(name);

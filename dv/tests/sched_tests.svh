@@ -1104,12 +1104,13 @@ class amb_test_sched_dr11 extends amb_sched_test_base;
 endclass
 
 // RUN END
-// A run ends in one cycle E. DONE, PASS, INT_DONE, INT_FAIL, KEYON_DONE, KEYON_PASS and the
-// key-on pins read their new values from E, BUSY and KEYON_ACTIVE read 0 from E, and a command
-// in E is still rejected. irq is a flop on INT_STATUS, so with INT_ENABLE = DONE it is first high
-// in E + 1, which gives E. BUSY reads 1 from the cycle after the accept cycle A, so RUN_CYCLES
-// and KEYON_CYCLES are E - A - 1. A cycle holds the levels that follow its rising edge, and an
-// APB transfer, a command included, is in the cycle in which PENABLE and PREADY are high.
+// A run ends in one cycle E, the last in which a command is rejected. With INT_ENABLE = DONE, irq
+// is first high in E + 1, which gives E. INT_STATUS reads INT_DONE from E + 1, and STATUS reads
+// BUSY up to E + 1 and the results from E + 2. The key-on pins change in E. RUN_CYCLES and
+// KEYON_CYCLES are E - A - 1 for the accept cycle A, which counts the cycles from A + 3 (the
+// first in which a read with its wait state can complete) to E + 1. A cycle holds the levels that
+// follow its rising edge, and an APB transfer, a command or a read, is in the cycle in which
+// PENABLE and PREADY are high.
 class amb_run_end_test_base extends amb_sched_test_base;
   typedef struct {
     longint setup;
@@ -1132,12 +1133,17 @@ class amb_run_end_test_base extends amb_sched_test_base;
   // Accept cycle to end cycle, per command, from the last poll trial
   longint span[int];
 
+  // Accept cycle, end cycle and RUN_CYCLES or KEYON_CYCLES, per command, of the last ended test
+  longint last_accept[int];
+  longint last_end[int];
+  longint last_count[int];
+
   // Offsets from the end cycle at which some read or command completed
   bit read_seen[int];
   bit cmd_seen[int];
 
-  // Earliest setup of a read showing BUSY 0, DONE 1 or the group's final state (GROUP_STATUS),
-  // from the end cycle
+  // Earliest read showing BUSY 0, DONE 1 or the group's final state (GROUP_STATUS), by the
+  // cycle in which it completed, from the end cycle
   longint first_idle_read = 1000;
   longint first_done_read = 1000;
   longint first_final_read = 1000;
@@ -1279,8 +1285,8 @@ class amb_run_end_test_base extends amb_sched_test_base;
     end
   endtask
 
-  // STATUS reads during a test of cmd accepted in cycle accept that ends in end_cycle. A read
-  // returns STATUS as it stood in one cycle from its setup to its completion.
+  // STATUS reads during a test of cmd accepted in cycle accept that ends in end_cycle, each in the
+  // cycle in which it completed
   function void check_status_reads(amb_poll_t reads[$], amb_cmd_e cmd, longint accept,
                                    longint end_cycle, bit pass, string what);
     logic [5:0] busy = busy_word(cmd);
@@ -1293,8 +1299,8 @@ class amb_run_end_test_base extends amb_sched_test_base;
       string when = $sformatf("%s: STATUS 0x%08h read in cycles %0d to %0d after the %s accept",
                               what, reads[k].value, reads[k].setup - accept,
                               reads[k].done - accept, cmd_text(cmd));
-      if (!idle && !value[ST_BUSY] && reads[k].setup - end_cycle < first_idle_read)
-        first_idle_read = reads[k].setup - end_cycle;
+      if (!idle && !value[ST_BUSY] && reads[k].done - end_cycle < first_idle_read)
+        first_idle_read = reads[k].done - end_cycle;
       if (!value[ST_BUSY]) idle = 1'b1;
       if (!value[ST_BUSY] && !value[ST_DONE]) begin
         error($sformatf("%s shows BUSY 0 and DONE 0 %s", when, to_end));
@@ -1303,15 +1309,16 @@ class amb_run_end_test_base extends amb_sched_test_base;
       end else if (value[ST_BUSY]) begin
         check(value == busy, $sformatf("%s, expected 0x%02h while busy %s", when, busy, to_end));
         check(!ended, $sformatf("%s shows BUSY after a read that showed the end %s", when, to_end));
-        check(reads[k].setup < end_cycle, $sformatf("%s began in or after the end cycle and %s %s",
-                                                    when, "shows BUSY", to_end));
+        check(reads[k].done <= end_cycle + 1, $sformatf(
+              "%s completed after the cycle after the end cycle and shows BUSY %s", when, to_end));
       end else begin
-        if (!ended && reads[k].setup - end_cycle < first_done_read)
-          first_done_read = reads[k].setup - end_cycle;
+        if (!ended && reads[k].done - end_cycle < first_done_read)
+          first_done_read = reads[k].done - end_cycle;
         ended = 1'b1;
         check(value == over, $sformatf("%s, expected 0x%02h after the end %s", when, over, to_end));
-        check(reads[k].done >= end_cycle, $sformatf(
-              "%s completed before the end cycle and shows the end %s", when, to_end));
+        check(reads[k].done >= end_cycle + 2, $sformatf(
+              "%s completed before the second cycle after the end cycle and shows the end %s",
+              when, to_end));
       end
       read_seen[int'(reads[k].done - end_cycle)] = 1'b1;
     end
@@ -1323,6 +1330,9 @@ class amb_run_end_test_base extends amb_sched_test_base;
                                string what);
     logic [31:0] value;
     reg_read(cmd == CMD_KEYON ? REG_KEYON_CYCLES : REG_RUN_CYCLES, value);
+    last_accept[int'(cmd)] = accept;
+    last_end[int'(cmd)] = end_cycle;
+    last_count[int'(cmd)] = longint'(value);
     check(longint'(value) == end_cycle - accept - 1, $sformatf(
           "%s: %s_CYCLES %0d, the cycles after the accept cycle and before the end cycle are %0d",
           what, cmd_text(cmd), value, end_cycle - accept - 1));
@@ -1376,8 +1386,8 @@ class amb_run_end_test_base extends amb_sched_test_base;
                                 reads[k].done - accept, "after the accept");
         read_seen[int'(reads[k].done - end_cycle)] = 1'b1;
         if (state == GSTATE_PASS) begin
-          if (!final_seen && reads[k].setup - end_cycle < first_final_read)
-            first_final_read = reads[k].setup - end_cycle;
+          if (!final_seen && reads[k].done - end_cycle < first_final_read)
+            first_final_read = reads[k].done - end_cycle;
           final_seen = 1'b1;
         end else begin
           check(state == GSTATE_RUNNING && !final_seen, {when, ", expected RUNNING or PASS"});
@@ -1405,6 +1415,111 @@ class amb_run_end_test_base extends amb_sched_test_base;
       check(read_seen.exists(k), $sformatf("%s: no %s read completed %0d cycles from the end cycle",
                                            cmd_text(cmd), group_poll ? "GROUP_STATUS" : "STATUS",
                                            k));
+  endtask
+
+  // One RUN or KEYON with INT_STATUS read back to back from phase cycles after the accept to past
+  // the end: INT_DONE and INT_FAIL 0 up to the end cycle, then INT_DONE 1, and INT_FAIL 1 when an
+  // ABORT 100 cycles after the accept made the test fail
+  task automatic int_trial(amb_cmd_e cmd, int unsigned phase, bit aborted, longint max_cycles);
+    amb_poll_t reads[$];
+    longint accept;
+    longint end_cycle;
+    logic [31:0] over = (32'(1) << INT_DONE) | (32'(aborted) << INT_FAIL);
+    string what = $sformatf("%s with INT_STATUS polled from phase %0d", cmd_text(cmd), phase);
+    if (aborted) what = {what, ", aborted"};
+    setup(cmd == CMD_KEYON);
+    command(cmd);
+    accept = longint'(env.apb.last_access_cycle);
+    check(!last_err, {what, ": rejected"});
+    if (last_err) return;
+    if (aborted) begin
+      // No random idle cycles, so the end cycle keeps its distance from the accept and the phase
+      // alone moves the reads
+      bit err;
+      wait_cycle(accept + 100);
+      env.apb.write(REG_CMD, 32'(CMD_ABORT), err, 4'hF, 0);
+      check(!err, {what, ": ABORT rejected"});
+    end
+    wait_clk(phase);
+    poll_to_end(REG_INT_STATUS, accept, max_cycles, reads);
+    end_cycle = irq_after(accept) - 1;
+    if (end_cycle < 0) return;
+    foreach (reads[k]) begin
+      logic [31:0] expected = reads[k].done > end_cycle ? over : 32'(0);
+      logic [31:0] mask = (32'(1) << INT_DONE) | (32'(1) << INT_FAIL);
+      check((reads[k].value & mask) == expected, $sformatf(
+            "%s: INT_STATUS 0x%08h read in cycles %0d to %0d after the accept, %s %0d, %s 0x%0h",
+            what, reads[k].value, reads[k].setup - accept, reads[k].done - accept,
+            "end cycle", end_cycle - accept, "expected bits 1:0", expected));
+      read_seen[int'(reads[k].done - end_cycle)] = 1'b1;
+    end
+    check_results(cmd, accept, end_cycle, !aborted, what);
+    env.forget_all();
+  endtask
+
+  task automatic int_phases(amb_cmd_e cmd, bit aborted, longint max_cycles);
+    read_seen.delete();
+    for (int unsigned phase = 0; phase < 4; phase++) int_trial(cmd, phase, aborted, max_cycles);
+    for (int k = -4; k <= 3; k++)
+      check(read_seen.exists(k), $sformatf("%s%s: no INT_STATUS read completed %0d cycles from %s",
+                                           cmd_text(cmd), aborted ? " aborted" : "", k,
+                                           "the end cycle"));
+  endtask
+
+  // FIRST READ AFTER THE ACCEPT
+  // The command write and a STATUS read on the pins with no idle cycle between them, so that the
+  // read completes in A + 3, the first cycle in which STATUS reads BUSY for the accepted test
+  task automatic apb_pins_transfer(bit write, logic [15:0] addr, logic [31:0] wdata,
+                                   output logic [31:0] rdata, output bit err,
+                                   output longint done);
+    int unsigned waits = 0;
+    @(negedge env.vif.clk);
+    env.vif.psel = 1'b1;
+    env.vif.penable = 1'b0;
+    env.vif.pwrite = write;
+    env.vif.paddr = addr;
+    env.vif.pwdata = write ? wdata : 32'($urandom);
+    env.vif.pstrb = write ? 4'hF : 4'h0;
+    env.vif.pprot = 3'($urandom);
+    @(negedge env.vif.clk);
+    env.vif.penable = 1'b1;
+    forever begin
+      #1;
+      if (env.vif.pready === 1'b1 || waits > 100) break;
+      waits++;
+      @(negedge env.vif.clk);
+    end
+    check(env.vif.pready === 1'b1, $sformatf("APB transfer to 0x%04h hung", addr));
+    rdata = env.vif.prdata;
+    err = env.vif.pslverr;
+    done = longint'(env.vif.cycle);
+  endtask
+
+  task automatic first_read_trial(amb_cmd_e cmd, longint max_cycles);
+    longint accept;
+    longint done;
+    longint end_cycle;
+    logic [31:0] value;
+    bit cmd_err;
+    bit err;
+    string what = $sformatf("%s with STATUS read right after its write", cmd_text(cmd));
+    setup(cmd == CMD_KEYON);
+    apb_pins_transfer(1'b1, REG_CMD, 32'(cmd), value, cmd_err, accept);
+    apb_pins_transfer(1'b0, REG_STATUS, '0, value, err, done);
+    @(negedge env.vif.clk);
+    env.apb.idle_pins();
+    check(!cmd_err, {what, ": rejected"});
+    if (cmd_err) return;
+    check(!err, {what, ": the read answered an error"});
+    check(done == accept + 3, $sformatf("%s: the read completed %0d cycles after the accept, %s",
+                                        what, done - accept, "expected 3 (one wait state)"));
+    check(value[5:0] == busy_word(cmd), $sformatf(
+          "%s: STATUS 0x%08h in cycle %0d after the accept, expected 0x%02h", what, value,
+          done - accept, busy_word(cmd)));
+    wait_end(accept, max_cycles, end_cycle);
+    if (end_cycle < 0) return;
+    check_results(cmd, accept, end_cycle, 1'b1, what);
+    env.forget_all();
   endtask
 
   // COMMANDS AROUND THE END
@@ -1497,11 +1612,12 @@ endclass
 
 // STATUS ACROSS THE END
 // The RUN of one small group, polled four times with the reads shifted one cycle per trial, and
-// GROUP_STATUS of the group polled the same way to time its final state against the end. On a
-// build with a short key-on test the key-on test is polled too.
+// GROUP_STATUS of the group polled the same way to time its final state against the end. Then
+// INT_STATUS polled the same way, also with an ABORT, and STATUS read right after the RUN's
+// write. On a build with a short key-on test the key-on test is polled and read too.
 class amb_test_run_end_status extends amb_run_end_test_base;
-  // Busy cycles of the model's schedule of this run, start and end cycle included
-  function longint model_cycles();
+  // End cycle of the model's schedule of this run, from its start cycle
+  function longint model_end();
     amb_sched_model sched = new(cfg);
     bit en[] = new[MAX_GROUPS];
     int unsigned cg[] = new[MAX_COLLARS];
@@ -1516,24 +1632,36 @@ class amb_test_run_end_status extends amb_run_end_test_base;
     for (int c = 0; c < MAX_COLLARS; c++) cg[c] = collar_group[c];
     param.hammer_count = HAMMER_W'(hammer);
     param.pause_cycles = PAUSE_W'(pause);
-    return sched.schedule(en, cg, progs, modes, budget, param);
+    void'(sched.schedule(en, cg, progs, modes, budget, param));
+    return sched.run_end;
   endfunction
 
   virtual task run();
     default_config();
     poll_phases(CMD_RUN, 1'b0, 20000);
     poll_phases(CMD_RUN, 1'b1, 20000);
-    info($sformatf("RUN of group %0d ends %0d cycles after its accept, schedule model %0d %s",
-                   small_group(), span[int'(CMD_RUN)], model_cycles(), "busy cycles"));
+    info($sformatf("RUN of group %0d ends %0d cycles after its accept, schedule model %0d",
+                   small_group(), span[int'(CMD_RUN)], model_end()));
+    info($sformatf("last RUN accepted in cycle %0d, end cycle %0d, RUN_CYCLES %0d",
+                   last_accept[int'(CMD_RUN)], last_end[int'(CMD_RUN)], last_count[int'(CMD_RUN)]));
 
     // The specification does not say in which cycle GROUP_STATUS shows a retirement, so the
     // last retirement to the end of the run is measured, not checked
-    info($sformatf("earliest read setup showing GROUP_STATUS PASS %0d, STATUS BUSY 0 %0d, %s %0d",
-                   first_final_read, first_idle_read, "STATUS DONE", first_done_read));
+    info($sformatf("earliest read completion showing GROUP_STATUS PASS %0d, %s %0d, %s %0d",
+                   first_final_read, "STATUS BUSY 0", first_idle_read, "STATUS DONE",
+                   first_done_read));
+    int_phases(CMD_RUN, 1'b0, 20000);
+    int_phases(CMD_RUN, 1'b1, 20000);
+    first_read_trial(CMD_RUN, 20000);
 
     if (short_keyon()) begin
       poll_phases(CMD_KEYON, 1'b0, 20000);
       info($sformatf("key-on test ends %0d cycles after its accept", span[int'(CMD_KEYON)]));
+      info($sformatf("last KEYON accepted in cycle %0d, end cycle %0d, KEYON_CYCLES %0d",
+                     last_accept[int'(CMD_KEYON)], last_end[int'(CMD_KEYON)],
+                     last_count[int'(CMD_KEYON)]));
+      int_phases(CMD_KEYON, 1'b0, 20000);
+      first_read_trial(CMD_KEYON, 20000);
     end
   endtask
 endclass
@@ -1566,8 +1694,12 @@ class amb_test_run_end_keyon extends amb_run_end_test_base;
     default_config();
     if (full) poll_phases(CMD_KEYON, 1'b0, limit);
     else poll_trial(CMD_KEYON, 0, 1'b0, limit);
-    info($sformatf("key-on test ends %0d cycles after its accept, schedule model %0d busy cycles",
-                   span[int'(CMD_KEYON)], sched.keyon_cycles()));
+    void'(sched.keyon_cycles());
+    info($sformatf("key-on test ends %0d cycles after its accept, schedule model %0d",
+                   span[int'(CMD_KEYON)], sched.run_end));
+    info($sformatf("last KEYON accepted in cycle %0d, end cycle %0d, KEYON_CYCLES %0d",
+                   last_accept[int'(CMD_KEYON)], last_end[int'(CMD_KEYON)],
+                   last_count[int'(CMD_KEYON)]));
     if (full) cmd_sweep(CMD_KEYON, CMD_RUN, limit);
     else cmd_sweep(CMD_KEYON, CMD_RUN, limit, 0, 1);
   endtask

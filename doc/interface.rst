@@ -679,7 +679,7 @@ Bit  Name                Meaning
 0    BUSY                A RUN or key-on test is pending or running.
 1    DONE                A RUN or key-on test has ended since reset. Cleared when the next one is accepted.
 2    PASS                Result of the last RUN or key-on test, meaningful with DONE.
-3    KEYON_ACTIVE        A key-on test is running (from its start to its end).
+3    KEYON_ACTIVE        A key-on test is running. Reads 1 while BUSY does.
 4    KEYON_DONE          A key-on test has ended since reset (the ``keyon_done`` pin, see `Key-on test`_). Cleared when the next key-on test is accepted.
 5    KEYON_PASS          Result of the last key-on test (the ``keyon_pass`` pin, see `Key-on test`_). Cleared when the next key-on test is accepted.
 6    ONLINE_ACTIVE       Online test enabled, from ONLINE_START until every collar has released after ONLINE_STOP.
@@ -709,7 +709,8 @@ Bit  Name            Set by
 
 INT_STATUS bits are sticky until software writes 1 to them. When an event and a clearing write hit
 the same bit in the same cycle, the bit stays set. ``irq`` is a flop that holds the OR of
-``INT_STATUS & INT_ENABLE``, so it changes in the cycle after either register changes.
+``INT_STATUS & INT_ENABLE``. It rises in the first cycle in which a read of INT_STATUS can show an
+enabled event (``E + 1`` for INT_DONE).
 
 Collar window
 ~~~~~~~~~~~~~
@@ -1502,7 +1503,7 @@ fail_bits       148     Failing IO vector, bit ``i`` is IO ``i``. Bits at and ab
 Records of one collar reach the FIFO in the order of its read operations. Records of different
 collars are merged round-robin, one per cycle, and their order relative to each other is free.
 The end of a run does not wait for records still on their way. Every record of a run enters the
-FIFO or is counted as dropped within 1,024 cycles after DONE, provided the FIFO has room.
+FIFO or is counted as dropped within 1,024 cycles after the end cycle, provided the FIFO has room.
 
 The FIFO is read without side effects through FIFO_HEAD_* from either master. A write to FIFO_POP
 removes the head. A POP and an arriving record in the same cycle both take effect. When the FIFO is
@@ -1572,7 +1573,7 @@ Case                                                            Outcome
 TAP and APB access in one cycle                                 Both performed, one after the other, order free.
 TAP and APB commands in one cycle                               TAP's taken, APB's rejected.
 Command while busy                                              Rejected, except ABORT.
-Command in the cycle a run ends                                 Rejected (busy includes the end cycle).
+Command in the cycle a run ends                                 Rejected (the command path is busy through the end cycle).
 POP from both masters in one cycle                              Two oldest entries removed in either order, or one removed and an error for the other.
 POP and arriving record in one cycle                            Both take effect.
 FIFO_CLEAR and arriving record in one cycle                     Record cleared or kept (free), never counted as dropped.

@@ -170,9 +170,12 @@ Test                                             What it checks
 ``sched_run_busy`` (build 3)                     commands and shadow writes during a run
 ``sched_regroup`` (build 3)                      collars moved between groups
 ``sched_dr11``                                   a 64-word collar finishes its elements while a 4,096-word one is in its first
-``run_end_status`` (builds 0, 1, 3)              STATUS read back to back across the end of runs and key-on tests from every phase: never BUSY and DONE both 0 or both 1, bits exact, RUN_CYCLES and KEYON_CYCLES to the end cycle, INT_DONE and the key-on pins in it
-``run_end_cmd`` (builds 0, 1)                    RUN and KEYON after a RUN or a key-on test, completing from four cycles before to three after the end cycle: rejected exactly through the end cycle, the old INT_DONE set before any accept
+``run_end_status`` (builds 0, 1, 3)              STATUS, GROUP_STATUS and INT_STATUS read back to back across the end of runs and key-on tests from every phase, and STATUS read right behind the command: BUSY from A + 3 up to E + 1 and the results from E + 2, bits exact, INT_DONE (and INT_FAIL after an ABORT) from E + 1, RUN_CYCLES and KEYON_CYCLES E - A - 1, the key-on pins from E
+``run_end_cmd`` (builds 0, 1)                    RUN and KEYON after a RUN or a key-on test, completing from four cycles before to three after the end cycle: rejected through the end cycle E and accepted from E + 1, E being the cycle before the first test's ``irq`` rise
 ``run_end_keyon`` (build 0, full sweep regress)  one default-build key-on test polled to its end, a RUN completing in its end cycle (rejected) and in the next (accepted)
+``status_start_run`` (builds 0, 1)               STATUS in all 32 bits in every cycle from the first read behind an accepted RUN (A + 3) to A + 45, after RUNs and key-on tests that passed, failed or were aborted: DONE, PASS and the key-on results cleared, KEYON_ACTIVE equal to BUSY
+``status_start_keyon`` (builds 0, 1)             the same behind an accepted KEYON, after the strap key-on test and after key-on tests that passed or were aborted, with the key-on pins in every cycle (on build 0 one phase, every phase in regress)
+``status_start_strap`` (builds 0, 1)             strap high, blank and programmed fuse arrays, STATUS read in every cycle from the core reset's release past the key-on end over several trials: loading, running or ended exactly, never the load ended without BUSY, KEYON_CYCLES equal to the cycles that read BUSY, BUSY up to E + 1, a RUN behind the first read after the load rejected (on build 0 the key-on test is aborted, run whole in regress)
 ``fuse_blank_load``                              blank array: ready within 16 cycles, state blank, no error
 ``fuse_load_applied`` (builds 0, 2, 3, 4)        image with every spare used: load time, active state equals the image, traffic
 ``fuse_corrupt_image``                           every kind of corrupt image: ready released, error code, interrupt, no repair
@@ -332,6 +335,13 @@ build 0: ``run_end_keyon_full``              ``run_end_keyon`` runs in CI on bui
                                              its end cycle and the next, and ``run_end_status`` and ``run_end_cmd``
                                              sweep every offset on builds 0 and 1; the full sweep takes four key-on
                                              tests, about 140 CPU seconds with coverage
+build 0: ``status_start_keyon_full``         ``status_start_keyon`` runs in CI on build 0 with the reads of one phase
+                                             behind a KEYON and a RUN after a passed key-on test, and with every phase
+                                             on build 1; the full sweep takes six default-build key-on tests, about 116
+                                             CPU seconds with coverage
+build 0: ``status_start_strap_full``         ``status_start_strap`` runs in CI on build 0 with the key-on test aborted
+                                             64 cycles after its start, and whole on build 1; the full run takes a
+                                             default-build key-on test per trial, about 122 CPU seconds
 ===========================================  ===========================================================================
 
 Each testbench build and each unit bench is compiled with one make job, so that Verilator writes

@@ -176,6 +176,7 @@ Test                                             What it checks
 ``status_start_run`` (builds 0, 1)               STATUS in all 32 bits in every cycle from the first read behind an accepted RUN (A + 3) to A + 45, after RUNs and key-on tests that passed, failed or were aborted: DONE, PASS and the key-on results cleared, KEYON_ACTIVE equal to BUSY
 ``status_start_keyon`` (builds 0, 1)             the same behind an accepted KEYON, after the strap key-on test and after key-on tests that passed or were aborted, with the key-on pins in every cycle (on build 0 one phase, every phase in regress)
 ``status_start_strap`` (builds 0, 1)             strap high, blank and programmed fuse arrays, STATUS read in every cycle from the core reset's release past the key-on end over several trials: loading, running or ended exactly, never the load ended without BUSY, KEYON_CYCLES equal to the cycles that read BUSY, BUSY up to E + 1, a RUN behind the first read after the load rejected (on build 0 the key-on test is aborted, run whole in regress)
+``status_poll_tap_cmd`` (build 1, 0 regress)     RUN and KEYON written through the TAP while the APB reads STATUS without gaps from three phases, after a passed RUN, a failed RUN and a passed key-on test: every read exactly the state before, the running word from A + 3 or the end word from E + 2, in that order
 ``fuse_blank_load``                              blank array: ready within 16 cycles, state blank, no error
 ``fuse_load_applied`` (builds 0, 2, 3, 4)        image with every spare used: load time, active state equals the image, traffic
 ``fuse_corrupt_image``                           every kind of corrupt image: ready released, error code, interrupt, no repair
@@ -342,6 +343,8 @@ build 0: ``status_start_keyon_full``         ``status_start_keyon`` runs in CI o
 build 0: ``status_start_strap_full``         ``status_start_strap`` runs in CI on build 0 with the key-on test aborted
                                              64 cycles after its start, and whole on build 1; the full run takes a
                                              default-build key-on test per trial, about 122 CPU seconds
+build 0: ``status_poll_tap_cmd``             the test runs in CI on build 1 with the same cases and phases in under a
+                                             second; on build 0 its key-on tests take about 75 CPU seconds
 ===========================================  ===========================================================================
 
 Each testbench build and each unit bench is compiled with one make job, so that Verilator writes

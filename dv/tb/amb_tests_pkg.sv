@@ -4,6 +4,7 @@ package amb_tests_pkg;
   import amb_tb_pkg::*;
 
   `include "access_tests.svh"
+  `include "status_poll_tests.svh"
 `ifdef AMB_MARCH_TESTS
   `include "march_tests.svh"
 `endif

@@ -236,6 +236,7 @@ module tb_top
   function automatic amb_test_base create_test(string name);
     amb_test_base test;
     test = amb_access_test_create(name);
+    if (test == null) test = amb_status_poll_test_create(name);
 `ifdef AMB_MARCH_TESTS
     if (test == null) test = amb_march_test_create(name);
 `endif

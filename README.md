@@ -215,7 +215,7 @@ Figures come from the named make target on an 8-core machine.
 | Runs outside CI | With the access network: 24 passed, 0 failed (21 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 and `tap_reset_started` and `tap_reset_kept` on build 0 among them, the access bench on builds 1 and 4 with both groups of cases, the repair bench on builds 3 and 4, scheduler configuration 98), 13 min 30 s and 2,410 CPU seconds at `JOBS=4`. Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
-| Key-on length, default build | 40,992 cycles against the model's 40,991 (0.00%), with ECC on five collars | within 2% | `make test` (`march_keyon_throughput`) |
+| Key-on length, default build | 40,992 cycles against the model's 40,991 (0.00%), with ECC on five collars. The model's figure counts the start and end cycles, which KEYON_CYCLES does not, so on like terms it is 40,989 (0.01%) | within 2% | `make test` (`march_keyon_throughput`) |
 | Operation rate | one access per cycle inside every element, every collar | one per cycle | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
 | Element turnaround | 0 idle cycles on every collar of the key-on, at most 4 after a width-15 LFSR element | at most 6 | `make test` (`march_keyon_throughput`, `amb_engine_tb`) |
 | Repair rate, ESP and RM, per spare configuration | lowest 97.47% (ESP, 3 spare rows and 3 spare IOs), 98.50% and 98.59% at 4 and 4, 0 false claims over 36,000 maps | at least 97%, no false claim | `make test` (`tb_bira_mc`) |

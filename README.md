@@ -210,8 +210,8 @@ Figures come from the named make target on an 8-core machine.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests (unit benches and top-level lists) | 200 passed, 0 failed in the two-core CI run (14 unit benches and 186 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
-| Whole CI run, two cores | 78 min 41 s (4,721 s, 9,227 CPU seconds), 332 passed and 0 failed, with the other cores of the machine idle. The run before, on the access network's sources, took 63 min 47 s (7,454 CPU seconds), and before its cuts 79 min 46 s (9,400 CPU seconds). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
+| Tests (unit benches and top-level lists) | 207 passed, 0 failed in the two-core CI run beside the hub layout (14 unit benches and 193 top-level runs, the network's 14 runs on builds 0, 1 and 4 among them) | all pass | `make test` |
+| Whole CI run, two cores | 78 min 41 s (4,721 s, 9,227 CPU seconds), 332 passed and 0 failed, with the other cores of the machine idle, on the sources before the STATUS change at the start of a run. On the present sources it was measured only beside a layout run (2 h 6 min 12 s, see below). The run before, on the access network's sources, took 63 min 47 s (7,454 CPU seconds), and before its cuts 79 min 46 s (9,400 CPU seconds). Release 1.0 took 102 min 41 s (11,337 CPU seconds), the ECC landing 107 min 8 s (12,493), the ECC closure 55 min 54 s (6,621) and scrubbing 75 min 34 s (8,761) | within 60 minutes on two cores, all pass | `.ci/run` |
 | Runs outside CI | With the access network: 24 passed, 0 failed (21 list lines on builds 0, 2 and 4, `net_scan_time` on build 4 and `tap_reset_started` and `tap_reset_kept` on build 0 among them, the access bench on builds 1 and 4 with both groups of cases, the repair bench on builds 3 and 4, scheduler configuration 98), 13 min 30 s and 2,410 CPU seconds at `JOBS=4`. Before the network: 23 passed, 0 failed in 18 min 39 s | all pass | `make regress` |
 | Lint, Verilator `-Wall` (DFG on and off) and slang | builds 0 to 6 clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, builds 0 to 6 | clean | `make elab` |
@@ -228,7 +228,7 @@ Figures come from the named make target on an 8-core machine.
 | Blank fuse array | ready 16 cycles after `rst_n` rises | within 16 cycles of the core leaving reset | `make test` (`fuse_blank_load`) |
 | Formal | FIFO: nothing lost, duplicated or altered, diagnostic never drops (unbounded, two tasks bounded at 8 and 12). Online port: wait of at most 2 cycles (unbounded), read and restore (unbounded on SP latency 1, depth 12 on SP latency 2 and 1R1W, depth 10 on the ECC shapes, SP and 1R1W). ECC code per lane width (16, 32, 64, 128): codeword and flags proofs (depth 1, combinational, prove mode) and a cover task. Scrub mode of the online port (two 16-bit lanes, SP latency 1 and 2, 1R1W, whole-word): only corrected lanes not written since the read are written back, no functional write diverted, the wait bound (unbounded), and the data after a scrub (depth 10, each lane's data all zeros or all ones), with cover tasks. Access network, two collars in one bank, through the design's TAP controller: a bit shifted in at TDI leaves at TDO after exactly as many shifts as the active path is long, at the network's end and at the TDO pin, no capture or update off the path, the configuration changing only at Update-DR under NETWORK or at a TAP reset, no start without the key or off the path, the payload where it stands (all unbounded), and a cover task at depth 90. 71 passed, 0 failed, with the SVA twins | proved | `make formal` |
 | Mutants (58 rows: the 30 of release 1.0, 10 drawn over the ECC lines, 10 over the scrubbing lines and 8 over the access network's lines, half in control) | 50 killed, 6 proved equivalent by eqy (m23, m34, m40, m42, m44, m49), 2 waived (m16, m28), in the two-core CI run | every mutant killed, proved equivalent, or at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, default build | 96.3% after exclusions (15,302 of 15,883 points, line 5,973 of 6,079, branch 9,329 of 9,804), 357 of 357 cover bins hit, in the two-core CI run | 90% and every bin | `make coverage` |
+| Line and branch coverage of the RTL, default build | 96.4% after exclusions (15,305 of 15,883 points, line 5,973 of 6,079, branch 9,332 of 9,804), 357 of 357 cover bins hit, on the data of the two-core CI run beside the hub layout | 90% and every bin | `make coverage` |
 | Synthesis and timing, default build, before ECC and the access network | 616,635 cells, 87,412 um2. Setup at WC +180.94 ps on `clk` and +3,910.89 ps on `tck`. Hold at BC before placement, reported only: -1.34 ps on `clk` at the failure FIFO's register-file write-data inputs (ideal clocks, no hold buffers), +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, before scrubbing and the access network | 627,873 cells, 89,277 um2. Setup at WC +181.83 ps on `clk` (the collars' functional request to macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +653.7 ps (64 register bits). Hold at BC before placement, reported only: -1.06 ps on `clk`, +30.83 ps on `tck` | no negative slack at 450 MHz | `make synth BUILD=0` |
 | Synthesis and timing, default build with ECC, scrubbing and the access network | 635,472 cells, 90,327 um2. Setup at WC +190.16 ps on `clk` (a collar's functional request to its macro request, between the 30% input and output budgets) and +3,910.89 ps on `tck`. ECC decoder path of collar 0 +729.9 ps (64 register bits). 105,739 registers on `clk` and 701 on `tck`. Hold at BC before placement, reported only: -1.06 ps on `clk` at the failure FIFO's register-file write-data inputs, +30.83 ps on `tck`. 30 min 26 s at `JOBS=2`, 5.3 GB at most | no negative slack at 450 MHz | `make synth BUILD=0` |
@@ -256,13 +256,22 @@ Time of each stage of the two-core CI run (`TIME` lines of `.ci/run`, and the ru
 | whole run | `.ci/run` | 78 min 41 s | 9,227 |
 
 The run was `taskset -c 0,1 env JOBS=2 HOME=$(mktemp -d) .ci/run` on a fresh clone with a cold
-compiler cache, with the other six cores of the machine idle. The commits after the one it ran
-change only the README, `doc/` and the descriptive lines of `dv/known_issues.txt`. Against the
+compiler cache, with the other six cores of the machine idle, on the sources before the STATUS
+change at the start of a run. Against the
 run of 63 min 47 s, the new top-level tests (the end of a run, a scrub start with a demand word,
 the steal wait) take about 60 CPU seconds and `make elab` checks the hub's reset crossings on two
 builds, while benches and tests that did not change took more CPU seconds than in that run (the
 access bench 386 against 309, the online bench 289 against 247, the testbench compiles 1,438
 against 1,252), so most of the difference is not in the added work.
+
+On the present sources the run was measured only with the hub's layout running on the other six
+cores: 2 h 6 min 12 s (7,572 s, 14,826 CPU seconds), 338 passed and 1 failed. The failure was a
+coverage exclusion left on a moved line, and `make coverage REUSE=1` on the same data passes with
+the exclusion moved (the commit after the one the run took). Every stage took about 1.6 times the
+CPU seconds of the table above, the unchanged ones too (lint 322, formal 1,324, the testbench
+compiles 2,564, mutants 4,356), so that figure measures the machine's load rather than the project.
+The top-level tests added since (STATUS at the start of a run, across a strap start and around a
+TAP command) took 52 CPU seconds in it.
 
 Cells and area per unit of the default build (`UNIT_STATS=1 make synth BUILD=0`), from a run before the
 access network:
@@ -288,9 +297,9 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8), with scrubbing sources | 17,527 cells and 2,688 um2 after synthesis. 21,476 nets, every one routed, 0 router DRC violations. Setup +816.3 ps (WC) and +1,215.6 ps (BC), hold +63.5 ps (WC) and +28.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 2,514 s at 3 cores, with 7.1 GB at most | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22), present sources | 17,783 cells and 2,679 um2 after synthesis. 22,682 nets, every one routed, 0 router DRC violations. Setup +794.4 ps (WC) and +1,233.5 ps (BC), hold +60.8 ps (WC) and +27.2 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,072 s at 3 cores beside the hub's layout, with 7.1 GB at most | `make pnr PNR_UNITS=collar3` |
 | Hub, with the FIFO's fakeregfile_64x64 macros, present sources | 49,527 cells and 7,541 um2 after synthesis. 62,890 nets, every one routed, 0 router DRC violations. Setup +211.5 ps (WC) and +648.0 ps (BC), hold +64.5 ps (WC) and +8.1 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 9,623 s at 4 cores, with 18.6 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
-| Layout netlist, `amb_pnr_top`, present sources | 136,330 cells, 21,055 um2 after synthesis | `make gates` |
+| Layout netlist, `amb_pnr_top`, present sources | 136,791 cells, 21,136 um2 after synthesis | `make gates` |
 | Reset from X, Icarus, present sources | 7,426 checks on 19 outputs (`tdo_en`, `pready`, `pslverr`, `irq`, `fuse_req_valid`, `keyon_done`, `keyon_pass`, and `rd_ready`, `wr_ready` and `rd_valid` of each of the four collars), every one known from the first clock edge, and the read and write enables of all 9 macros (the four collars' five and the FIFO's four) known at 410 edges each | `make gates` |
-| `march_faults` on the netlist, Verilator, present sources | passed, 65 checks, 6,328 cycles (17 min 34 s and 1,263 CPU seconds for the whole of `make gates` at `JOBS=2`, beside a layout run) | `make gates` |
+| `march_faults` on the netlist, Verilator, present sources | passed, 65 checks, 6,328 cycles. The whole of `make gates` at `JOBS=2` beside a layout run took 19 min 6 s and 1,006 CPU seconds with the netlist testbench's compile stopped for memory, and 2 min 6 s and 123 CPU seconds to finish on the second call | `make gates` |
 
 ## Known issues
 
@@ -307,7 +316,9 @@ weakness of the design, with its reason. No test fails. In short:
   the whole-word scrub cover bins are excluded on the default build. m16 is waived, because eqy
   cannot prove it without grouping nets.
 - The whole 64-collar build has not been synthesized.
-- The two-core CI run takes 78 min 41 s, against an aim of 60 (63 min 47 s on the run before).
+- The two-core CI run took 78 min 41 s on the sources before the STATUS change at the start of a
+  run, against an aim of 60 (63 min 47 s on the run before). On the present sources it was measured
+  only beside a layout run.
 - On builds 2 and 4 the repair tests run the checkerboard instead of March C-, and the online tests
   see part of a pass. Build 1 runs no top-level repair or online test. No functional, online or
   repair test runs on a whole-word collar of the layout build.

@@ -189,7 +189,8 @@ parasitics, the hub's register-file write-data pins (50 ps library hold, late cl
 macro clock net) stayed within a picosecond of zero and went negative after extraction. With the
 margin they signed off at +6.9 ps at BC on the release sources and +15.7 ps on the scrubbing
 sources. One layout with the access network failed hold there by 137.8 ps at BC after extraction,
-and the layout of the present hub signed off with hold +8.1 ps at BC and +64.5 ps at WC.
+the layout before the STATUS change at the start of a run signed off with hold +8.1 ps at BC, and
+the layout of the present hub with +3.5 ps at BC and +64.7 ps at WC.
 
 In build 5 the collars wrap the flow's ASAP7 macros. Collar 0 (256x32, two spare rows and columns)
 uses 34-bit fakeram7_256x34 words for its 32 data bits and 2 spare IOs, and a fakeram_32x46 for
@@ -296,7 +297,7 @@ passing on the netlist, and every control output known after reset from X):
 | Collar 1 (1R1W, word repair, fakeregfile_64x64), with scrubbing sources (no ECC) | 27,549 cells and 4,279 um2 after synthesis. 35,015 nets, every one routed, 0 router DRC violations. Setup +507.5 ps (WC) and +1,032.5 ps (BC), hold +64.1 ps (WC) and +28.4 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,695 s at 3 cores, with 10.7 GB at most | `make pnr PNR_UNITS=collar1` |
 | Collar 2 (SP, 512x8, read latency 2, word repair, fakeram_512x8), with scrubbing sources | 17,527 cells and 2,688 um2 after synthesis. 21,476 nets, every one routed, 0 router DRC violations. Setup +816.3 ps (WC) and +1,215.6 ps (BC), hold +63.5 ps (WC) and +28.5 ps (BC). 781 ports, each with a minimum and a maximum delay. 2,514 s at 3 cores, with 7.1 GB at most | `make pnr PNR_UNITS=collar2` |
 | Collar 3 (SP, 64x22, one 16-bit ECC lane, fakeram_64x22), present sources | 17,783 cells and 2,679 um2 after synthesis. 22,682 nets, every one routed, 0 router DRC violations. Setup +794.4 ps (WC) and +1,233.5 ps (BC), hold +60.8 ps (WC) and +27.2 ps (BC). 781 ports, each with a minimum and a maximum delay. 3,072 s at 3 cores beside the hub's layout, with 7.1 GB at most | `make pnr PNR_UNITS=collar3` |
-| Hub, with the FIFO's fakeregfile_64x64 macros, present sources | 49,527 cells and 7,541 um2 after synthesis. 62,890 nets, every one routed, 0 router DRC violations. Setup +211.5 ps (WC) and +648.0 ps (BC), hold +64.5 ps (WC) and +8.1 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 9,623 s at 4 cores, with 18.6 GB at most in detailed routing | `make pnr PNR_UNITS=hub` |
+| Hub, with the FIFO's fakeregfile_64x64 macros, present sources | 49,111 cells and 7,504 um2 after synthesis. 62,775 nets, every one routed, 0 router DRC violations. Setup +216.6 ps (WC) and +633.4 ps (BC), hold +64.7 ps (WC) and +3.5 ps (BC), no failing endpoint. 1,921 ports, each with a minimum and a maximum delay. 12,741 s at 4 cores beside the CI run and `make gates`, with 18.8 GB at most in detailed routing, which took 2 h 44 min and stayed at 36 to 38 violations for several iterations before it reached 0. An earlier layout of the same sources at 5 threads was stopped in detailed routing at 36 violations after 2 h 16 min there | `make pnr PNR_UNITS=hub` |
 | Layout netlist, `amb_pnr_top`, present sources | 136,791 cells, 21,136 um2 after synthesis | `make gates` |
 | Reset from X, Icarus, present sources | 7,426 checks on 19 outputs (`tdo_en`, `pready`, `pslverr`, `irq`, `fuse_req_valid`, `keyon_done`, `keyon_pass`, and `rd_ready`, `wr_ready` and `rd_valid` of each of the four collars), every one known from the first clock edge, and the read and write enables of all 9 macros (the four collars' five and the FIFO's four) known at 410 edges each | `make gates` |
 | `march_faults` on the netlist, Verilator, present sources | passed, 65 checks, 6,328 cycles. The whole of `make gates` at `JOBS=2` beside a layout run took 19 min 6 s and 1,006 CPU seconds with the netlist testbench's compile stopped for memory, and 2 min 6 s and 123 CPU seconds to finish on the second call | `make gates` |
@@ -308,7 +309,7 @@ weakness of the design, with its reason. No test fails. In short:
 
 - `make pnr` passes on the hub and collar 3 from the present sources. Collars 0 to 2 were laid
   out on the scrubbing sources, and the collar RTL changed since then only in scrub logic that
-  their shapes without ECC tie off. The hub's hold slack at BC is +8.1 ps at the present layout, after
+  their shapes without ECC tie off. The hub's hold slack at BC is +3.5 ps at the present layout, after
   one layout with the access network that failed hold at the FIFO's register-file macros.
 - On an ECC collar a two-bit misread in the online test's first read is written back, as the
   specification states, and the ECC online read and restore proofs are bounded at depth 10.
